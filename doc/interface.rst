@@ -1,0 +1,334 @@
+Ports and registers
+===================
+
+Everything you see at the pins of ``tbx_top`` is described here. The numbers that the datapath computes, and the timing of windows and changes, are in the datapath chapter.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. Multi-lane words carry lane i in bits [32i + 31 : 32i], with the real part in the low 16 bits and the imaginary part in the high 16 bits.
+
+.. list-table:: Ports of tbx_top
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 450 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released through a two-flop synchronizer
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes, must be all ones on a write
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``dac_data``
+     - out
+     - 128
+     - four complex 16-bit DAC samples
+   * - ``adc_data``
+     - in
+     - 128
+     - four complex 16-bit ADC samples
+   * - ``adc_ovr``
+     - in
+     - 4
+     - over-range bit of each ADC sample, bit i for lane i
+   * - ``axis_tdata``
+     - out
+     - 128
+     - AXI4-Stream data
+   * - ``axis_tkeep``
+     - out
+     - 16
+     - AXI4-Stream byte enables, always all ones
+   * - ``axis_tlast``
+     - out
+     - 1
+     - last beat of a frame
+   * - ``axis_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``axis_tready``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``pps``
+     - in
+     - 1
+     - pulse per second, synchronous to ``clk`` (sampled by one flop, with the port's input delay constrained like every other input)
+
+Reset
+-----
+
+While ``rst_n`` is low, and for the two cycles of the synchronizer after it rises, the block is in reset. ``pready`` is then low, so an APB transfer waits and no port accepts a transfer while the logic behind it is in reset. ``axis_tvalid`` is low, ``dac_data`` is zero and ``adc_data`` is ignored. The block has one clock and one reset, so there is no partial reset.
+
+Reset clears every register, counter, pointer and state machine. The datapath registers are not reset, and the first window after reset therefore starts no earlier than generator index 64, as the datapath chapter states. After reset a clear pass writes every entry of both tone-table banks to zero, which is a disabled tone. Table accesses wait for it. Register accesses complete from the first cycle after reset.
+
+APB behaviour
+-------------
+
+Registers answer in the first access cycle, with no wait state. Table accesses wait as described below. ``pslverr`` is given with ``pready`` when a request is rejected. A rejected write changes nothing but its error bit. Reads of unmapped addresses return zero with ``pslverr``. Every register is 32 bits and must be accessed at a word address.
+
+.. list-table:: Rejected requests
+   :header-rows: 1
+
+   * - Request
+     - Error bit
+   * - ``N_NEXT`` written with a value below 1,024 or odd
+     - ``N_ILLEGAL``
+   * - ``COMMIT`` while a change is pending
+     - ``COMMIT_REJECTED``
+   * - ``CONTROL.START`` while stopping, or while the previous start's marker is in flight
+     - ``START_REJECTED``
+   * - table write to the active bank, or to the shadow bank while a swap is pending
+     - ``TABLE_REJECTED``
+   * - ``DELAY`` written outside 28 to 255, or while the engine is not idle
+     - ``DELAY_REJECTED``
+   * - ``FE_CONTROL`` written with input select 3
+     - ``VALUE_REJECTED``
+   * - ``CONTROL`` with START and STOP together, or ``COMMIT`` with neither bit
+     - ``VALUE_REJECTED``
+   * - unmapped address, write to a read-only register, or ``pstrb`` not all ones on a write
+     - ``ADDRESS``
+
+Register map
+------------
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x54424D58
+     - block identifier
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - build
+     - [15:0] tone count, [23:16] channels (16), [31:24] taps per branch (8)
+   * - 0x008
+     - ``CONTROL``
+     - WO
+     - 0
+     - [0] START, [1] STOP; reads as zero
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x00000024
+     - [1:0] state (0 idle, 1 running, 2 stopping), [2] start allowed, [3] change pending, [4] staging busy, [5] clear busy, [6] active bank, [7] pending swap, [8] pending new N
+   * - 0x010
+     - ``ERROR``
+     - RW1C
+     - 0
+     - [0] ``N_ILLEGAL``, [1] ``COMMIT_REJECTED``, [2] ``START_REJECTED``, [3] ``TABLE_REJECTED``, [4] ``DELAY_REJECTED``, [5] ``VALUE_REJECTED``, [6] ``ADDRESS``
+   * - 0x014
+     - ``N_NEXT``
+     - RW
+     - 65,520
+     - [15:0] window length for the next commit
+   * - 0x018
+     - ``N_ACTIVE``
+     - RO
+     - 65,520
+     - [15:0] window length of windows now starting
+   * - 0x01C
+     - ``N_PENDING``
+     - RO
+     - 65,520
+     - [15:0] window length of the pending change
+   * - 0x020
+     - ``COMMIT``
+     - WO
+     - 0
+     - [0] SWAP, [1] NEW_N
+   * - 0x024
+     - ``EPOCH``
+     - RO
+     - 0
+     - epoch of windows now starting
+   * - 0x028
+     - ``DELAY``
+     - RW
+     - 44
+     - [7:0] total reference delay D in channel samples
+   * - 0x02C
+     - ``HEADROOM``
+     - RW
+     - 4
+     - [2:0] channel-sum shift h
+   * - 0x030
+     - ``FE_CONTROL``
+     - RW
+     - 0
+     - [1:0] input select (0 ADC, 1 loopback, 2 sum), [4] DC enable, [5] DC freeze, [11:8] DC shift k, [12] I/Q correction enable
+   * - 0x034
+     - ``IQ_GAIN``
+     - RW
+     - 16,384
+     - [15:0] signed gain G
+   * - 0x038
+     - ``IQ_PHASE``
+     - RW
+     - 0
+     - [15:0] signed phase term P
+   * - 0x03C
+     - ``DC_RE``
+     - RO
+     - 0
+     - DC estimate e of the real part
+   * - 0x040
+     - ``DC_IM``
+     - RO
+     - 0
+     - DC estimate e of the imaginary part
+   * - 0x044
+     - ``COUNT_LO``
+     - RO
+     - 0
+     - sample counter C [31:0]; a read also captures C [63:32] for ``COUNT_HI``
+   * - 0x048
+     - ``COUNT_HI``
+     - RO
+     - 0
+     - C [63:32] as captured by the last read of ``COUNT_LO``
+   * - 0x080
+     - ``CSUM_CLIPS``
+     - RW
+     - 0
+     - csum clip events
+   * - 0x084
+     - ``SYNTH_CLIPS``
+     - RW
+     - 0
+     - synth clip events
+   * - 0x088
+     - ``OVERRANGES``
+     - RW
+     - 0
+     - cycles with an over-range sample
+   * - 0x08C
+     - ``DROPS``
+     - RW
+     - 0
+     - frames dropped whole
+   * - 0x090
+     - ``ABORTS``
+     - RW
+     - 0
+     - windows discarded by a restart
+   * - 0x094
+     - ``FRAMES``
+     - RW
+     - 0
+     - frames whose last beat was sent
+   * - 0x098
+     - ``SATURATIONS``
+     - RW
+     - 0
+     - completed windows in which any tone's accumulator saturated
+   * - 0x8000
+     - ``TABLE``
+     - RW
+     - 0
+     - tone table, see below
+
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by any write. An event in the cycle of the clearing write is counted, so the counter then reads 1.
+
+Tone table
+----------
+
+Entry k of bank b sits at 0x8000 + 0x2000 b + 8k, for k below the tone count. Other table addresses are unmapped.
+
+.. list-table:: Table entry
+   :header-rows: 1
+
+   * - Word
+     - Fields
+   * - 0
+     - [15:0] frequency word w, [31:16] phase offset o
+   * - 1
+     - [2:0] amplitude shift a, [4] enable
+
+The entry is one RAM word, so you write it as a pair. A write of word 0 is held in a register and completes at once. A write of word 1 writes the whole entry with the word 0 last written, and waits for the RAM. A read of either word reads the RAM and waits for it.
+
+You write the shadow bank, which is the bank that ``STATUS`` does not name as active, and you can read both. The staging pass has priority on the bank it reads. A table access to that bank waits until the pass ends, which takes at most T + 48 cycles. The clear pass after reset holds every table access for T cycles.
+
+Changes
+-------
+
+``N_NEXT`` is checked when written. A legal value is from 1,024 to 65,535 and a multiple of the joint period, which is 2. A write of ``COMMIT`` selects what lands: SWAP makes the shadow bank active, and NEW_N copies ``N_NEXT`` into ``N_PENDING``. The commit starts the staging pass at once. It reads every entry of the bank that will be active, reduces each word modulo the pending N and loads the lanes. A change is pending from the commit until it lands, and ``STATUS`` shows it. A later write of ``N_NEXT`` does not affect a pending change. The datapath chapter gives the cycle at which staging completes and the window start at which the change lands.
+
+Requests that meet
+------------------
+
+.. list-table:: Outcome of requests on one resource
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - commit in the same cycle as a window start
+     - the change is pending; it lands at a later start once its staging completes
+   * - commit during the clear pass
+     - accepted; staging starts when the clear pass ends
+   * - table access to the bank that staging reads
+     - waits until the pass ends
+   * - table write to the bank of a pending swap
+     - rejected
+   * - start while stopping
+     - rejected
+   * - start and a landing due at the same index
+     - the change lands at that start and the epoch increments once
+   * - restart at the running window's boundary
+     - the running window completes and the new window starts there
+   * - stop and a landing due at the same boundary
+     - the window ends there and the change stays pending until the next start
+   * - delay write while running or stopping
+     - rejected
+   * - counter clear and event in one cycle
+     - the counter reads 1
+
+AXI4-Stream output
+------------------
+
+``axis_tvalid`` never waits for ``axis_tready``, and while ``axis_tvalid`` is high without ``axis_tready`` the beat holds still. Frames follow each other whole, in sequence-number order.

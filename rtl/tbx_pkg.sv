@@ -1,0 +1,294 @@
+// Shared definitions
+
+package tbx_pkg;
+
+  // Configuration
+  typedef struct packed {
+    int unsigned tones;
+    int unsigned taps;
+    int unsigned delay_depth;
+    int unsigned desc_depth;
+  } cfg_t;
+
+  localparam cfg_t CFG_PRODUCT = '{tones: 1024, taps: 8, delay_depth: 256, desc_depth: 4};
+  localparam cfg_t CFG_SMALL = '{tones: 64, taps: 8, delay_depth: 256, desc_depth: 4};
+
+  // Fixed sizes
+  localparam int unsigned CHANNELS = 16;
+  localparam int unsigned CHANNEL_BITS = 4;
+  localparam int unsigned SAMPLES_PER_CYCLE = 4;
+  localparam int unsigned DECIMATION = 8;
+  localparam int unsigned MAX_TONES = 1024;
+  localparam int unsigned TONE_INDEX_BITS = 10;
+  localparam int unsigned SAMPLE_BITS = 16;
+  localparam int unsigned PHASE_BITS = 16;
+  localparam int unsigned WINDOW_BITS = 16;
+  localparam int unsigned CORDIC_BITS = 6;
+  localparam int unsigned LANE_VALUE_BITS = 13;
+  localparam int unsigned AMP_BITS = 3;
+  localparam int unsigned HEADROOM_BITS = 3;
+  localparam int unsigned ACC_BITS = 32;
+  localparam int unsigned DELAY_BITS = 8;
+  localparam int unsigned EPOCH_BITS = 32;
+  localparam int unsigned SEQ_BITS = 32;
+  localparam int unsigned TIME_BITS = 64;
+  localparam int unsigned SWEEP_BITS = 16;
+  localparam int unsigned COUNTER_BITS = 32;
+  localparam int unsigned AXIS_BYTES = 16;
+  localparam int unsigned AXIS_BITS = 128;
+  localparam int unsigned APB_ADDR_BITS = 16;
+  localparam int unsigned APB_DATA_BITS = 32;
+
+  // Window limits
+  localparam int unsigned N_MIN = 1024;
+  localparam int unsigned N_MAX = 65535;
+  localparam int unsigned N_RESET = 65520;
+  localparam int unsigned JOINT_PERIOD = 2;
+
+  // Loop timing in channel samples
+  localparam int unsigned LAT_TONE = 6;
+  localparam int unsigned LAT_CSUM = 3;
+  localparam int unsigned LAT_SYNTH = 8;
+  localparam int unsigned LAT_LOOPBACK = 1;
+  localparam int unsigned LAT_ANLY = 10;
+  localparam int unsigned DELAY_MIN = LAT_TONE + LAT_CSUM + LAT_SYNTH + LAT_LOOPBACK + LAT_ANLY;
+  localparam int unsigned DELAY_MAX = 255;
+  localparam int unsigned DELAY_RESET = 44;
+  localparam int unsigned CSUM_CLIP_SLIP = 4;
+  localparam int unsigned SYNTH_CLIP_SLIP = 12;
+  localparam int unsigned FLAG_REACH_BEFORE = 40;
+  localparam int unsigned FLAG_REACH_AFTER = 24;
+  localparam int unsigned COMMAND_LEAD = 4;
+  localparam int unsigned START_GUARD = 2;
+  localparam int unsigned STAGE_PIPE = 40;
+
+  // Flag byte
+  localparam int unsigned FLAG_OVERRANGE = 0;
+  localparam int unsigned FLAG_CLIP = 1;
+  localparam int unsigned FLAG_RECONFIG = 2;
+  localparam int unsigned FLAG_SATURATED = 3;
+  localparam int unsigned FLAG_GLITCH = 4;
+  localparam int unsigned FLAG_SUBSTITUTED = 5;
+  localparam int unsigned FLAG_WARMUP = 6;
+
+  // Input select
+  typedef enum logic [1:0] {
+    INPUT_ADC = 2'd0,
+    INPUT_LOOPBACK = 2'd1,
+    INPUT_SUM = 2'd2
+  } input_sel_e;
+
+  // Sequencer state
+  typedef enum logic [1:0] {
+    SEQ_IDLE = 2'd0,
+    SEQ_RUNNING = 2'd1,
+    SEQ_STOPPING = 2'd2
+  } seq_state_e;
+
+  // Samples
+  typedef struct packed {
+    logic signed [SAMPLE_BITS-1:0] im;
+    logic signed [SAMPLE_BITS-1:0] re;
+  } cplx_t;
+
+  typedef cplx_t [SAMPLES_PER_CYCLE-1:0] conv_word_t;
+  typedef cplx_t [CHANNELS-1:0] chan_word_t;
+
+  typedef struct packed {
+    logic signed [LANE_VALUE_BITS-1:0] im;
+    logic signed [LANE_VALUE_BITS-1:0] re;
+  } lane_value_t;
+
+  // Reference signs of one tone, set when negative
+  typedef struct packed {
+    logic sin_neg;
+    logic cos_neg;
+  } ref_sign_t;
+
+  typedef struct packed {
+    logic clip;
+    logic abort_win;
+    logic start;
+    logic finish;
+  } sideband_t;
+
+  // Time base, registered in tbx_time
+  typedef struct packed {
+    logic [TIME_BITS-1:0] count;
+    logic                 cs_first;
+    logic                 parity;
+  } tick_t;
+
+  // Generator control for the index of the current channel sample
+  typedef struct packed {
+    logic run;
+    logic win_start;
+    logic land;
+    sideband_t marker;
+  } gen_ctl_t;
+
+  // Staging write to the lane staged registers
+  typedef struct packed {
+    logic                        valid;
+    logic [TONE_INDEX_BITS-1:0]  tone;
+    logic [PHASE_BITS-1:0]       wq;
+    logic [WINDOW_BITS-1:0]      wr;
+    logic [PHASE_BITS-1:0]       offset;
+    logic [AMP_BITS-1:0]         amp;
+    logic                        enable;
+  } stage_wr_t;
+
+  typedef struct packed {
+    logic [WINDOW_BITS-1:0] n_pending;
+    logic [DELAY_BITS-1:0]  delay;
+    logic                   delay_wr;
+  } tone_cfg_t;
+
+  // Front end settings
+  typedef struct packed {
+    input_sel_e         input_sel;
+    logic               dc_enable;
+    logic               dc_freeze;
+    logic [3:0]         dc_shift;
+    logic               iq_enable;
+    logic signed [15:0] iq_gain;
+    logic signed [15:0] iq_phase;
+  } fe_cfg_t;
+
+  typedef struct packed {
+    logic signed [31:0] dc_re;
+    logic signed [31:0] dc_im;
+  } fe_status_t;
+
+  // Window descriptor
+  typedef struct packed {
+    logic [EPOCH_BITS-1:0]  epoch;
+    logic [WINDOW_BITS-1:0] n;
+    logic [TIME_BITS-1:0]   timestamp;
+    logic [SWEEP_BITS-1:0]  sweep;
+    logic                   first;
+  } desc_t;
+
+  // Frame header as handed to the output path
+  typedef struct packed {
+    logic [SEQ_BITS-1:0]    seq;
+    logic [EPOCH_BITS-1:0]  epoch;
+    logic [TIME_BITS-1:0]   timestamp;
+    logic [WINDOW_BITS-1:0] n;
+    logic [7:0]             win_flags;
+    logic [SWEEP_BITS-1:0]  sweep;
+    logic                   first;
+  } frame_hdr_t;
+
+  // Tone record stream
+  typedef struct packed {
+    logic                     valid;
+    logic                     first;
+    logic                     last;
+    frame_hdr_t               hdr;
+    logic signed [ACC_BITS-1:0] i;
+    logic signed [ACC_BITS-1:0] q;
+    logic [7:0]               flags;
+  } rec_t;
+
+  // Sequencer requests and status
+  typedef struct packed {
+    logic                   start;
+    logic                   stop;
+    logic                   change_ready;
+    logic                   change_new_n;
+    logic [WINDOW_BITS-1:0] n_pending;
+    logic [DELAY_BITS-1:0]  delay;
+  } time_req_t;
+
+  typedef struct packed {
+    seq_state_e             state;
+    logic                   start_allowed;
+    logic                   landed;
+    logic [EPOCH_BITS-1:0]  epoch;
+    logic [WINDOW_BITS-1:0] n_active;
+    logic [TIME_BITS-1:0]   count;
+  } time_rsp_t;
+
+  typedef struct packed {
+    logic  push;
+    desc_t desc;
+  } desc_push_t;
+
+  // Counter events, one pulse per counted occurrence
+  typedef struct packed {
+    logic csum_clip;
+    logic synth_clip;
+    logic overrange;
+    logic drop;
+    logic win_abort;
+    logic frame;
+    logic saturated;
+  } events_t;
+
+  // APB4 slave
+  typedef struct packed {
+    logic                     psel;
+    logic                     penable;
+    logic                     pwrite;
+    logic [APB_ADDR_BITS-1:0] paddr;
+    logic [APB_DATA_BITS-1:0] pwdata;
+    logic [3:0]               pstrb;
+    logic [2:0]               pprot;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic [APB_DATA_BITS-1:0] prdata;
+    logic                     pready;
+    logic                     pslverr;
+  } apb_rsp_t;
+
+  // AXI4-Stream master
+  typedef struct packed {
+    logic [AXIS_BITS-1:0]  tdata;
+    logic [AXIS_BYTES-1:0] tkeep;
+    logic                  tlast;
+    logic                  tvalid;
+  } axis_t;
+
+  // Front end to analysis bank, owned by those two units
+  typedef struct packed {
+    conv_word_t                   x;
+    logic [SAMPLES_PER_CYCLE-1:0] ovr;
+  } fe_out_t;
+
+  // Analysis bank to demodulators
+  typedef struct packed {
+    chan_word_t chan;
+    logic       ovr;
+  } anly_out_t;
+
+  // Channel sum to synthesis bank
+  typedef struct packed {
+    chan_word_t chan;
+    logic       clip;
+    logic       clip_event;
+  } csum_out_t;
+
+  // Synthesis bank outputs
+  typedef struct packed {
+    conv_word_t dac;
+    conv_word_t loopback;
+    logic       clip;
+    logic       clip_event;
+  } synth_out_t;
+
+  // Derived sizes
+  function automatic int unsigned lanes(cfg_t cfg);
+    return cfg.tones / 2;
+  endfunction
+
+  function automatic int unsigned slots(cfg_t cfg);
+    return cfg.tones / CHANNELS;
+  endfunction
+
+  function automatic int unsigned frame_beats(cfg_t cfg);
+    return 2 + (9 * cfg.tones) / AXIS_BYTES + 1;
+  endfunction
+
+endpackage
