@@ -1,0 +1,21 @@
+# Tool commands for the team flow
+
+SEED ?= 1
+THREADS ?= 2
+
+# Simulator
+SIM := poppy sim
+SIM_RUN = $(SIM) --threads $(THREADS) --seed $(SEED)
+SIM_LINT = $(SIM) --lint-only
+SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module tbx_top
+SIM_VERSION := poppy --version
+
+# Synthesis lint: no latch, loop, undriven or multiply driven net
+GATE_LINT = gatesyn lint --rules chip --no-latches --portable --empty-blackboxes
+GATE_LINT_MODELS = $(foreach f,$(MACRO_MODELS),--ours $(f))
+SYNTH_VERSION := gatesyn --version
+
+# Router and equivalence checker
+ROUTER_EXE := /usr/local/bin/laypnr
+ROUTER_VERSION := laypnr -version
+EQUIV_VERSION := eqcheck --version
