@@ -241,3 +241,21 @@ A frame has 2 + 9T/16 + 1 beats (579 at 1,024 tones, 39 at 64). The CRC is the I
      - zero
 
 The output path holds one frame in its FIFO. A frame is started only when the FIFO has room for all of it, so a started frame always completes. A completed window whose frame has not started when the next window completes is dropped whole and counted, and its sequence number is not sent.
+
+PPS alignment
+-------------
+
+This section gives the rules for PPS qualification and the aligned start. That logic is not built yet, and the ``pps`` port is unused in the current design.
+
+``pps`` is synchronous to ``clk``. It is captured in one flop before qualification, and its setup and hold at the port are constrained like every other input, because a synchronizer could resolve a cycle later on one chip than on another and start that chip 4 converter samples late.
+
+A pulse is qualified by a minimum high width and by arriving within a programmed tolerance of an expected time E. The first pulse after PPS is enabled is accepted and sets E one period later. A qualified pulse sets E to its own time plus one period. When E plus the tolerance passes with no pulse, a missing pulse is counted and E advances by one period. After a programmed number of consecutive misses, the input re-acquires on the next pulse of valid width. When an armed start loads the sample counter, E is set in the same cycle to the loaded time plus one period, so that the load cannot place every later pulse outside the window.
+
+A counter load that changes the channel-sample phase or parity (C mod 16) would change the banks' sign rotation under windows that are still in the loop. Such a load therefore discards every window that has not been dumped, counts each as aborted, pops its descriptor, and makes the demodulators ignore the markers already in the reference delay.
+
+Quality monitor statistics
+--------------------------
+
+This section gives the rules for the monitor's running statistics. They are not built yet, and the monitor currently merges the window flags and passes every record unchanged with bits 4 to 6 of the flag byte at zero.
+
+The monitor keeps, for every tone and for I and Q separately, an exponential running mean and variance. It flags a value whose squared deviation from the mean exceeds k^2 times the variance. Flagged values and values from flagged windows do not update the statistics. The monitor remembers the epoch of the last window it processed and restarts the statistics and the warm-up whenever a window of another epoch arrives, so a dropped first window of an epoch still restarts them. A tone whose values are flagged in a programmed number of consecutive windows restarts its own statistics and warm-up from the current value and stops substituting, so a lasting level shift cannot lock the output to the old mean.

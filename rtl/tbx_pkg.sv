@@ -13,6 +13,13 @@ package tbx_pkg;
   localparam cfg_t CFG_PRODUCT = '{tones: 1024, taps: 8, delay_depth: 256, desc_depth: 4};
   localparam cfg_t CFG_SMALL = '{tones: 64, taps: 8, delay_depth: 256, desc_depth: 4};
 
+  // Build selected by the file list
+`ifdef TBX_SMALL
+  localparam cfg_t CFG_BUILD = CFG_SMALL;
+`else
+  localparam cfg_t CFG_BUILD = CFG_PRODUCT;
+`endif
+
   // Fixed sizes
   localparam int unsigned CHANNELS = 16;
   localparam int unsigned CHANNEL_BITS = 4;

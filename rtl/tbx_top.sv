@@ -3,7 +3,7 @@
 module tbx_top
   import tbx_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_PRODUCT
+  parameter cfg_t CFG = CFG_BUILD
 ) (
   input  logic                     clk,
   input  logic                     rst_n,

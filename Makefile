@@ -1,0 +1,88 @@
+# Tabuaeran-FMUX build and test
+
+SHELL := /bin/bash
+BUILD := build
+PYTHON ?= python3
+
+include tools/tools.mk
+
+RTL_F := rtl/tbx.f
+SMALL_F := rtl/tbx_small.f
+MACROS_F := dv/macros/macros.f
+MACRO_MODELS := $(wildcard dv/macros/*.sv)
+TB_F := dv/tb/files.f
+
+UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
+CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
+TOP_CASES := $(filter-out noise_floor%,$(CASES))
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats
+SLANG := slang --quiet
+
+.PHONY: help lint test elab model-test noise-floor mutants clean
+
+help:
+	@echo "targets: lint test elab mutants model-test noise-floor unit-<name> case-<name> clean"
+
+# Lint both shipped builds
+lint: lint-product lint-small
+
+lint-product:
+	@echo "lint: product build (1024 tones)"
+	$(VERILATOR_LINT) -f $(RTL_F) $(MACRO_MODELS) --top-module tbx_top
+	$(SLANG) -f $(RTL_F) $(MACRO_MODELS) --top tbx_top
+	@echo "lint: product build clean"
+
+lint-small:
+	@echo "lint: reduced build (64 tones)"
+	$(VERILATOR_LINT) -f $(SMALL_F) $(MACRO_MODELS) --top-module tbx_top
+	$(SLANG) -f $(SMALL_F) $(MACRO_MODELS) --top tbx_top
+	@echo "lint: reduced build clean"
+
+# Synthesis read of the whole design
+elab: elab-product elab-small
+
+elab-product:
+	@echo "elab: product build (1024 tones)"
+	$(GATE_LINT) $(GATE_LINT_MODELS) --top tbx_top -f $(RTL_F)
+	@echo "elab: product build clean"
+
+elab-small:
+	@echo "elab: reduced build (64 tones)"
+	$(GATE_LINT) $(GATE_LINT_MODELS) --top tbx_top -f $(SMALL_F)
+	@echo "elab: reduced build clean"
+
+# Self-checking tests
+test:
+	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt model-test $(addprefix unit-,$(UNITS)) $(addprefix case-,$(TOP_CASES))
+
+model-test:
+	$(PYTHON) -m pytest -q dv/model/tests
+
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	@if [ -f dv/unit/$*/gen_vectors.py ]; then $(PYTHON) dv/unit/$*/gen_vectors.py --out $(BUILD)/unit/$*; fi
+	$(SIM_RUN) -f dv/unit/$*/files.f --top tb_$* +vectors=$(BUILD)/unit/$*
+
+case-%:
+	@mkdir -p $(BUILD)/cases/$*
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json --out $(BUILD)/cases/$*
+	$(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(BUILD)/cases/$*
+
+build-unit-%:
+	$(SIM_LINT) -f dv/unit/$*/files.f --top tb_$*
+
+build-case-%:
+	$(SIM_LINT) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top
+
+# One-line RTL faults against their tests
+mutants:
+	$(PYTHON) scripts/run_mutants.py
+
+noise-floor:
+	@mkdir -p $(BUILD)/cases/noise_floor
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/noise_floor.json --out $(BUILD)/cases/noise_floor
+	$(SIM_RUN) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(BUILD)/cases/noise_floor
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,68 @@
+Tabuaeran-FMUX
+==============
+
+Tabuaeran-FMUX is the readout engine for one feedline of superconducting resonators. It drives up to 1,024 excitation tones into the feedline through a 16-channel synthesis filter bank, takes the returning signal through the matching analysis bank, and demodulates every tone with the sign bits of its own generator. Once per window of N channel samples it sends one frame with the I and Q sums and a flag byte of every tone, protected by a CRC-32, on AXI4-Stream. You control it over APB4.
+
+.. toctree::
+   :maxdepth: 1
+
+   datapath
+   interface
+   verification
+   design_review
+
+Block diagram
+-------------
+
+::
+
+   APB4 --> tbx_regs (registers, tone table, staging) ------------+
+            tbx_time (sample counter, window sequencer) ---+       |
+                                                           v       v
+   tbx_tone --> tbx_csum --> tbx_synth --+--> DAC port
+      |                                  | loopback tap
+      | reference signs and sideband     v
+      | (reference delay)  ADC port --> tbx_adcfe --> tbx_anly
+      v                                                  |
+   tbx_demod <-------------------------------------------+
+      | double-buffered result buffer
+      v
+   tbx_qmon --> tbx_pkt (frame, CRC-32, one-frame FIFO) --> AXI4-Stream
+
+Everything runs on one 450 MHz clock. The converters run at 1.8 GS/s, so the DAC and ADC ports carry four complex 16-bit samples every cycle. The 16 channels are 112.5 MHz apart and are sampled at 225 MS/s, which is twice their spacing, so a channel sample lasts two cycles and every tone lane serves two tones.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+   * - ``tbx_tone``
+     - tone lanes with mod-N phase accumulators, a three-iteration CORDIC per lane, staged and active parameters, and the reference delay that carries the sign bits and the window markers to the demodulators
+   * - ``tbx_csum``
+     - per-channel sum of the tones, headroom shift, saturation and clip events
+   * - ``tbx_synth``
+     - 16-point transform and 2x-oversampled polyphase interpolator, output saturation, loopback tap
+   * - ``tbx_adcfe``
+     - input select, DC-offset tracking, I/Q correction, over-range capture
+   * - ``tbx_anly``
+     - polyphase decimator and 16-point transform with the same prototype, over-range flag aligned to its output
+   * - ``tbx_demod``
+     - sign demodulators, saturating window accumulators, result buffer, descriptors, window flags, frame drops
+   * - ``tbx_qmon``
+     - flag merge of every tone record
+   * - ``tbx_pkt``
+     - frame assembly, CRC-32, one-frame FIFO, AXI4-Stream master
+   * - ``tbx_regs``
+     - APB4 registers, two-bank tone table, clear pass, commit and staging pass
+   * - ``tbx_time``
+     - sample counter, time base, window sequencer, landings, epoch, descriptors
+
+The design is parameterized by one configuration struct, ``tbx_pkg::cfg_t``. The product build has 1,024 tones and the reduced build, which the layout flow uses, has 64. The file lists ``rtl/tbx.f`` and ``rtl/tbx_small.f`` select them.
+
+Heritage
+--------
+
+The design follows the FPGA readout described in "CONCERTO: Optimization of readout electronics" in four points. Each tone's generator also supplies its demodulation reference (section Overview of MKIDs array instrumentation chain). The phase accumulator's modulus equals the averaging window, which removes the spurs that mismatched periods caused (section Spurs). The CORDIC uses three iterations and 6-bit outputs (section CORDIC, Bit-Width and Iteration Optimization). The demodulators use only the sign bits of the reference, with no multipliers (section DDC). The board, bands and rates of that readout are not reused.

@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and append them to the mutant table.
+
+Lines are drawn with shuf from the units named on the command line, half from
+control logic and half from datapath logic. Each drawn line gets the first
+operator of a fixed list that applies to it. Rows already in the table are
+kept; a later draw only adds rows.
+"""
+
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+TABLE_HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
+
+# Fixed operator list: pattern, replacement, description
+OPERATORS = [
+    (r"==", "!=", "equality inverted"),
+    (r"!=", "==", "inequality inverted"),
+    (r"&&", "||", "and to or"),
+    (r"\|\|", "&&", "or to and"),
+    (r">=", ">", "bound tightened"),
+    (r"(?<![<>=!])<(?![<=])", "<=", "bound loosened"),
+    (r"(?<![<>=!])>(?![>=])", ">=", "bound loosened"),
+    (r">>>", ">>", "arithmetic shift to logical"),
+    (r"(?<![+])\+(?![+:=])", "-", "add to subtract"),
+    (r"(?<![-:])-(?![-:>=])", "+", "subtract to add"),
+    (r"\^", "|", "xor to or"),
+    (r"(?<![&])&(?![&])", "|", "and to or"),
+    (r"(?<![|])\|(?![|])", "&", "or to and"),
+    (r"1'b1", "1'b0", "constant one to zero"),
+    (r"1'b0", "1'b1", "constant zero to one"),
+    (r"!\s*(?=[A-Za-z_(])", "", "negation removed"),
+    (r"~\s*(?=[A-Za-z_(])", "", "inversion removed"),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|enable|start|stop|finish|abort|land|pending|"
+                           r"count|pointer|full|empty|take|drop|first|last|busy|error|run|fill)\w*", re.I)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|output|logic\b|"
+                  r"assert|assume|cover|a_\w+\s*:|else \$error|\$)")
+
+
+def candidate_lines(path):
+    in_assertions = False
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if "`ifndef SYNTHESIS" in text:
+            in_assertions = True
+        if in_assertions:
+            if "`endif" in text:
+                in_assertions = False
+            continue
+        if SKIP.match(text) or not text.strip():
+            continue
+        code = text.split("//")[0]
+        for pattern, replacement, _ in OPERATORS:
+            match = re.search(pattern, code)
+            if match:
+                new = code[:match.start()] + replacement + code[match.end():]
+                if new != code:
+                    kind = "control" if CONTROL_WORDS.search(code) else "datapath"
+                    yield number, kind, text, new + text[len(code):]
+                break
+
+
+def shuffled(items, seed):
+    joined = "\n".join(items) + "\n"
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
+    seed_file = pathlib.Path("build/mutants/seed")
+    seed_file.parent.mkdir(parents=True, exist_ok=True)
+    seed_file.write_bytes(source)
+    result = subprocess.run(["shuf", f"--random-source={seed_file}"], input=joined, capture_output=True,
+                            text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("dv/mutants/mutants.tsv"))
+    parser.add_argument("--seed", default="tabuaeran")
+    parser.add_argument("--count", type=int, required=True, help="rows to add")
+    parser.add_argument("units", nargs="+", help="unit=test:file,file,...")
+    args = parser.parse_args()
+
+    rows = []
+    if args.table.exists():
+        rows = [line for line in args.table.read_text().splitlines()[1:] if line.strip()]
+    taken = {(row.split("\t")[2], row.split("\t")[3]) for row in rows}
+
+    pools = {"control": [], "datapath": []}
+    for spec in args.units:
+        unit, _, rest = spec.partition("=")
+        test, _, files = rest.partition(":")
+        for name in files.split(","):
+            path = pathlib.Path(name)
+            for number, kind, old, new in candidate_lines(path):
+                if (str(path), str(number)) in taken:
+                    continue
+                pools[kind].append("\t".join([unit, str(path), str(number), kind, old.strip(), new.strip(), test]))
+
+    print(f"candidates: {len(pools['control'])} control, {len(pools['datapath'])} datapath")
+    control_share = (args.count + 1) // 2
+    picked = shuffled(pools["control"], args.seed)[:control_share]
+    picked += shuffled(pools["datapath"], args.seed)[:args.count - len(picked)]
+    if len(picked) < args.count:
+        print(f"only {len(picked)} lines could be drawn")
+        return 1
+
+    first = len(rows) + 1
+    new_rows = [f"M{first + index:02d}\t{row}" for index, row in enumerate(picked)]
+    args.table.parent.mkdir(parents=True, exist_ok=True)
+    args.table.write_text(TABLE_HEADER + "".join(row + "\n" for row in rows + new_rows))
+    for row in new_rows:
+        print(row.replace("\t", " | "))
+    print(f"added {len(new_rows)} rows to {args.table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+
+import argparse
+import pathlib
+import shutil
+import subprocess
+import sys
+import time
+
+COPIED = ["rtl", "dv", "scripts", "tools", "Makefile"]
+
+
+def load_rows(path):
+    lines = path.read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def load_waivers(path):
+    waivers = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, _, reason = line.partition(":")
+                waivers[key.strip()] = reason.strip()
+    return waivers
+
+
+def make_copy(root, target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for name in COPIED:
+        source = root / name
+        if source.is_dir():
+            shutil.copytree(source, target / name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, target / name)
+
+
+def apply(copy, row):
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run(command, cwd, log, timeout):
+    with log.open("a") as out:
+        out.write(f"$ {' '.join(command)}\n")
+        out.flush()
+        try:
+            return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write("timed out\n")
+            return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("dv/mutants/mutants.tsv"))
+    parser.add_argument("--waivers", type=pathlib.Path, default=pathlib.Path("dv/mutants/waivers.txt"))
+    parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/mutants"))
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    args = parser.parse_args()
+
+    root = pathlib.Path.cwd()
+    rows = load_rows(args.table)
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    waivers = load_waivers(args.waivers)
+    killed = survived = unbuilt = waived = 0
+    problems = []
+
+    for row in rows:
+        copy = args.work / row["id"]
+        log = args.work / f"{row['id']}.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.write_text(f"{row['id']} {row['file']}:{row['line']}\n- {row['old']}\n+ {row['new']}\n")
+        make_copy(root, copy)
+        start = time.monotonic()
+        if not apply(copy, row):
+            print(f"{row['id']} LINE GONE {row['file']}:{row['line']}")
+            problems.append(row["id"])
+            continue
+
+        built = run(["make", "--no-print-directory", f"build-{row['test']}"], copy, log, args.timeout)
+        if built != 0:
+            print(f"{row['id']} DOES NOT BUILD ({row['file']}:{row['line']}), log {log}")
+            unbuilt += 1
+            problems.append(row["id"])
+            continue
+
+        result = run(["make", "--no-print-directory", row["test"]], copy, log, args.timeout)
+        seconds = time.monotonic() - start
+        if result is None:
+            verdict = "SURVIVED (wall-clock time-out, no kill)"
+        elif result != 0:
+            verdict = "KILLED"
+        else:
+            verdict = "SURVIVED"
+
+        if verdict == "KILLED":
+            killed += 1
+        elif row["id"] in waivers:
+            waived += 1
+            verdict += f", waived: {waivers[row['id']]}"
+        else:
+            survived += 1
+            problems.append(row["id"])
+        print(f"{row['id']} {verdict} by {row['test']} ({seconds:.0f} s) {row['file']}:{row['line']}", flush=True)
+        shutil.rmtree(copy)
+
+    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {unbuilt} did not build")
+    print(f"{killed} passed, {len(problems)} failed")
+    return 1 if problems or len(waivers) > 2 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
