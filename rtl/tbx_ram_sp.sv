@@ -79,10 +79,9 @@ module tbx_ram_sp #(
   end else begin : g_macros
 
     logic [ROW_BITS-1:0] row;
-    logic [ROW_BITS-1:0] read_row;
     logic [TILE_ADDR_BITS-1:0] tile_addr;
     logic [PADDED_WIDTH-1:0] padded_wdata;
-    logic [PADDED_WIDTH-1:0] row_rdata[ROWS];
+    logic [PADDED_WIDTH-1:0] row_rdata[1<<ROW_BITS];
 
     // Split the address into row and tile address
     if (ROWS > 1) begin : g_rows
@@ -94,13 +93,6 @@ module tbx_ram_sp #(
     end
 
     assign padded_wdata = PADDED_WIDTH'(wdata);
-
-    // Remember which row was read
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_row <= row;
-      end
-    end
 
     for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
       logic row_enable;
@@ -162,7 +154,24 @@ module tbx_ram_sp #(
       end
     end
 
-    assign rdata = row_rdata[read_row][WIDTH-1:0];
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_BITS-1:0] read_row;
+
+      // Remember which row was read
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row <= row;
+        end
+      end
+
+      for (genvar spare = ROWS; spare < (1 << ROW_BITS); spare++) begin : g_spare
+        assign row_rdata[spare] = '0;
+      end
+
+      assign rdata = row_rdata[read_row][WIDTH-1:0];
+    end else begin : g_single_row
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
 
   end
 

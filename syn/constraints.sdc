@@ -1,0 +1,20 @@
+# Timing constraints for tbx_top (ASAP7 units: picoseconds)
+
+set clock_period 2222
+set input_max 600
+set input_min 50
+set output_max 600
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Constrain every data port with separate minimum and maximum delays
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# The reset input only feeds the release synchronizer, whose flops take it asynchronously
+set_false_path -from [get_ports rst_n]
