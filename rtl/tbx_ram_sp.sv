@@ -66,13 +66,25 @@ module tbx_ram_sp #(
 
     logic [WIDTH-1:0] mem[DEPTH];
 
-    // Write or read one word
+    // Write one word
     always_ff @(posedge clk) begin
       if (en && we) begin
         mem[addr] <= wdata;
       end
-      if (en && !we) begin
-        rdata <= mem[addr];
+    end
+
+    // Read one word, never past the array
+    if (DEPTH == (1 << ADDR_BITS)) begin : g_full_read
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          rdata <= mem[addr];
+        end
+      end
+    end else begin : g_guarded_read
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          rdata <= (addr < ADDR_BITS'(DEPTH)) ? mem[addr] : '0;
+        end
       end
     end
 
