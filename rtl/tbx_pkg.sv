@@ -68,6 +68,7 @@ package tbx_pkg;
   localparam int unsigned COMMAND_LEAD = 4;
   localparam int unsigned START_GUARD = 2;
   localparam int unsigned STAGE_PIPE = 40;
+  localparam int unsigned QMON_LATENCY = 2;
 
   // Flag byte
   localparam int unsigned FLAG_OVERRANGE = 0;
@@ -262,6 +263,8 @@ package tbx_pkg;
   typedef struct packed {
     conv_word_t                   x;
     logic [SAMPLES_PER_CYCLE-1:0] ovr;
+    logic                         first;
+    logic                         parity;
   } fe_out_t;
 
   // Analysis bank to demodulators
