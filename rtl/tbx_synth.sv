@@ -1,0 +1,342 @@
+// Synthesis filter bank
+
+module tbx_synth
+  import tbx_pkg::cfg_t;
+  import tbx_pkg::CFG_PRODUCT;
+  import tbx_pkg::CHANNELS;
+  import tbx_pkg::DECIMATION;
+  import tbx_pkg::SAMPLE_BITS;
+  import tbx_pkg::SAMPLES_PER_CYCLE;
+  import tbx_pkg::tick_t;
+  import tbx_pkg::conv_word_t;
+  import tbx_pkg::csum_out_t;
+  import tbx_pkg::synth_out_t;
+  import tbx_proto_pkg::PROTO;
+  import tbx_proto_pkg::PROTO_TAPS;
+#(
+    parameter cfg_t CFG   = CFG_PRODUCT,
+    parameter type  req_t = csum_out_t,
+    parameter type  rsp_t = synth_out_t
+) (
+    input  logic  clk,
+    input  logic  rst_n,
+    input  tick_t tick,
+    input  req_t  in,
+    output rsp_t  out
+);
+
+  localparam int unsigned TAPS = PROTO_TAPS / DECIMATION;
+  localparam int unsigned LANES = SAMPLES_PER_CYCLE;
+
+  // Widen by one bit so that negating -32768 cannot overflow
+  localparam int unsigned FFT_IN_BITS = SAMPLE_BITS + 1;
+  localparam int unsigned FFT_OUT_BITS = FFT_IN_BITS + 5;
+  localparam int unsigned V_FRAC = 2;
+  localparam int unsigned Y_FRAC = 14;
+
+  localparam logic signed [FFT_OUT_BITS-1:0] V_HALF = FFT_OUT_BITS'(1 << (V_FRAC - 1));
+  localparam logic signed [FFT_OUT_BITS-1:0] V_MAX = FFT_OUT_BITS'((1 << (SAMPLE_BITS - 1)) - 1);
+  localparam logic signed [FFT_OUT_BITS-1:0] V_MIN = -FFT_OUT_BITS'(1 << (SAMPLE_BITS - 1));
+
+  // Find the largest sum of |g| over the taps of one output phase
+  function automatic longint unsigned phase_gain();
+    longint unsigned gain = 0;
+    for (int r = 0; r < DECIMATION; r++) begin
+      longint unsigned total = 0;
+      for (int i = 0; i < TAPS; i++) begin
+        longint signed coeff = longint'(PROTO[r+DECIMATION*i]);
+        total += longint'(coeff < 0 ? -coeff : coeff);
+      end
+      gain = (total > gain) ? total : gain;
+    end
+    return gain;
+  endfunction
+
+  // Size products and sums for that gain at full-scale v
+  localparam int unsigned ACC_BITS = $clog2((phase_gain() << (SAMPLE_BITS - 1)) + 1) + 1;
+  localparam int unsigned ROUNDED_BITS = ACC_BITS - Y_FRAC;
+
+  localparam logic signed [ACC_BITS-1:0] Y_HALF = ACC_BITS'(1 << (Y_FRAC - 1));
+  localparam logic signed [ROUNDED_BITS-1:0] Y_MAX = ROUNDED_BITS'((1 << (SAMPLE_BITS - 1)) - 1);
+  localparam logic signed [ROUNDED_BITS-1:0] Y_MIN = -ROUNDED_BITS'(1 << (SAMPLE_BITS - 1));
+
+  // The datapath is not reset, so the DAC word and the clip flags are held at rest for the
+  // first 64 channel samples, by when the pipeline holds only the zeros of idle lanes.
+  localparam int unsigned SETTLE_CYCLES = 128;
+  localparam int unsigned SETTLE_BITS = $clog2(SETTLE_CYCLES + 1);
+
+  // Delay from v of an index to the clip decision of that index
+  localparam int unsigned V_CLIP_DELAY = 8;
+
+  logic signed [FFT_IN_BITS-1:0] rotated_re[CHANNELS];
+  logic signed [FFT_IN_BITS-1:0] rotated_im[CHANNELS];
+  logic fft_in_valid;
+  logic fft_out_valid;
+  logic signed [FFT_OUT_BITS-1:0] f_re[CHANNELS];
+  logic signed [FFT_OUT_BITS-1:0] f_im[CHANNELS];
+
+  logic signed [FFT_OUT_BITS-1:0] f_rounded_re[CHANNELS];
+  logic signed [FFT_OUT_BITS-1:0] f_rounded_im[CHANNELS];
+  logic signed [SAMPLE_BITS-1:0] v_re[CHANNELS];
+  logic signed [SAMPLE_BITS-1:0] v_im[CHANNELS];
+  logic [CHANNELS-1:0] point_clip;
+  logic signed [SAMPLE_BITS-1:0] history_re[TAPS][CHANNELS];
+  logic signed [SAMPLE_BITS-1:0] history_im[TAPS][CHANNELS];
+  logic v_clip;
+
+  logic signed [ACC_BITS-1:0] product_re[LANES][TAPS];
+  logic signed [ACC_BITS-1:0] product_im[LANES][TAPS];
+  logic signed [ACC_BITS-1:0] level1_re[LANES][TAPS/2];
+  logic signed [ACC_BITS-1:0] level1_im[LANES][TAPS/2];
+  logic signed [ACC_BITS-1:0] level2_re[LANES][TAPS/4];
+  logic signed [ACC_BITS-1:0] level2_im[LANES][TAPS/4];
+  logic signed [ACC_BITS-1:0] level3_re[LANES][TAPS/8];
+  logic signed [ACC_BITS-1:0] level3_im[LANES][TAPS/8];
+  logic signed [ACC_BITS-1:0] total_re[LANES];
+  logic signed [ACC_BITS-1:0] total_im[LANES];
+  logic signed [ROUNDED_BITS-1:0] rounded_re[LANES];
+  logic signed [ROUNDED_BITS-1:0] rounded_im[LANES];
+  logic [LANES-1:0] sample_clip;
+
+  conv_word_t dac;
+  conv_word_t loopback_early;
+  conv_word_t loopback;
+  logic [SETTLE_BITS-1:0] settle_count;
+  logic settled;
+  logic [V_CLIP_DELAY-1:0] v_clip_delay;
+  logic y_clip;
+  logic y_clip_early;
+  logic index_clip;
+  logic clip;
+  logic clip_event;
+  logic tick_unused;
+  logic in_unused;
+
+  assign tick_unused = ^tick.count;
+  assign in_unused   = in.clip ^ in.clip_event;
+
+  // Negate odd channels of odd indices. M is nine channel samples behind the present one,
+  // so its parity is the opposite of tick.parity.
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_rotate
+    always_ff @(posedge clk) begin
+      if ((c % 2 == 1) && !tick.parity) begin
+        rotated_re[c] <= -FFT_IN_BITS'(in.chan[c].re);
+        rotated_im[c] <= -FFT_IN_BITS'(in.chan[c].im);
+      end else begin
+        rotated_re[c] <= FFT_IN_BITS'(in.chan[c].re);
+        rotated_im[c] <= FFT_IN_BITS'(in.chan[c].im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_in_valid <= 1'b0;
+    end else begin
+      fft_in_valid <= tick.cs_first;
+    end
+  end
+
+  tbx_fft16 #(
+      .CFG     (CFG),
+      .IN_BITS (FFT_IN_BITS),
+      .OUT_BITS(FFT_OUT_BITS)
+  ) u_fft16 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fft_in_valid),
+      .in_re    (rotated_re),
+      .in_im    (rotated_im),
+      .out_valid(fft_out_valid),
+      .out_re   (f_re),
+      .out_im   (f_im)
+  );
+
+  // Round and saturate v
+  for (genvar p = 0; p < CHANNELS; p++) begin : g_point
+    assign f_rounded_re[p] = (f_re[p] + V_HALF) >>> V_FRAC;
+    assign f_rounded_im[p] = (f_im[p] + V_HALF) >>> V_FRAC;
+    assign v_re[p] = SAMPLE_BITS'(
+        (f_rounded_re[p] > V_MAX) ? V_MAX : (f_rounded_re[p] < V_MIN) ? V_MIN : f_rounded_re[p]);
+    assign v_im[p] = SAMPLE_BITS'(
+        (f_rounded_im[p] > V_MAX) ? V_MAX : (f_rounded_im[p] < V_MIN) ? V_MIN : f_rounded_im[p]);
+    assign point_clip[p] = (f_rounded_re[p] > V_MAX) || (f_rounded_re[p] < V_MIN) ||
+        (f_rounded_im[p] > V_MAX) || (f_rounded_im[p] < V_MIN);
+  end
+
+  // Shift v into the history once per channel sample
+  always_ff @(posedge clk) begin
+    if (fft_out_valid) begin
+      history_re[0] <= v_re;
+      history_im[0] <= v_im;
+      for (int i = 1; i < TAPS; i++) begin
+        history_re[i] <= history_re[i-1];
+        history_im[i] <= history_im[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_clip <= 1'b0;
+    end else if (fft_out_valid) begin
+      v_clip <= |point_clip;
+    end
+  end
+
+  // Multiply by the prototype: phases 0 to 3 in the second cycle, 4 to 7 in the first
+  for (genvar q = 0; q < LANES; q++) begin : g_lane
+    for (genvar i = 0; i < TAPS; i++) begin : g_tap
+      localparam int unsigned POINT = (q + DECIMATION * i) % CHANNELS;
+      localparam logic signed [SAMPLE_BITS-1:0] COEFF_EARLY = PROTO[q+DECIMATION*i];
+      localparam logic signed [SAMPLE_BITS-1:0] COEFF_LATE = PROTO[q+LANES+DECIMATION*i];
+
+      logic signed [SAMPLE_BITS-1:0] coeff;
+      logic signed [SAMPLE_BITS-1:0] tap_re;
+      logic signed [SAMPLE_BITS-1:0] tap_im;
+
+      assign coeff  = tick.cs_first ? COEFF_LATE : COEFF_EARLY;
+      assign tap_re = tick.cs_first ? history_re[i][POINT+LANES] : history_re[i][POINT];
+      assign tap_im = tick.cs_first ? history_im[i][POINT+LANES] : history_im[i][POINT];
+
+      always_ff @(posedge clk) begin
+        product_re[q][i] <= ACC_BITS'(coeff * tap_re);
+        product_im[q][i] <= ACC_BITS'(coeff * tap_im);
+      end
+    end
+
+    // Add the sixteen taps in pairs
+    always_ff @(posedge clk) begin
+      for (int j = 0; j < TAPS / 2; j++) begin
+        level1_re[q][j] <= product_re[q][2*j] + product_re[q][2*j+1];
+        level1_im[q][j] <= product_im[q][2*j] + product_im[q][2*j+1];
+      end
+      for (int j = 0; j < TAPS / 4; j++) begin
+        level2_re[q][j] <= level1_re[q][2*j] + level1_re[q][2*j+1];
+        level2_im[q][j] <= level1_im[q][2*j] + level1_im[q][2*j+1];
+      end
+      for (int j = 0; j < TAPS / 8; j++) begin
+        level3_re[q][j] <= level2_re[q][2*j] + level2_re[q][2*j+1];
+        level3_im[q][j] <= level2_im[q][2*j] + level2_im[q][2*j+1];
+      end
+      total_re[q] <= level3_re[q][0] + level3_re[q][1];
+      total_im[q] <= level3_im[q][0] + level3_im[q][1];
+    end
+
+    // Round off the coefficient fraction
+    always_ff @(posedge clk) begin
+      rounded_re[q] <= ROUNDED_BITS'((total_re[q] + Y_HALF) >>> Y_FRAC);
+      rounded_im[q] <= ROUNDED_BITS'((total_im[q] + Y_HALF) >>> Y_FRAC);
+    end
+
+    assign sample_clip[q] = (rounded_re[q] > Y_MAX) || (rounded_re[q] < Y_MIN) ||
+        (rounded_im[q] > Y_MAX) || (rounded_im[q] < Y_MIN);
+
+    // Saturate into the DAC word, which reads zero in reset and until the pipeline has filled
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dac[q] <= '0;
+      end else if (!settled) begin
+        dac[q] <= '0;
+      end else begin
+        dac[q].re <= SAMPLE_BITS'(
+            (rounded_re[q] > Y_MAX) ? Y_MAX : (rounded_re[q] < Y_MIN) ? Y_MIN : rounded_re[q]);
+        dac[q].im <= SAMPLE_BITS'(
+            (rounded_im[q] > Y_MAX) ? Y_MAX : (rounded_im[q] < Y_MIN) ? Y_MIN : rounded_im[q]);
+      end
+    end
+  end
+
+  // Delay the DAC word to the loopback tap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loopback_early <= '0;
+      loopback <= '0;
+    end else begin
+      loopback_early <= dac;
+      loopback <= loopback_early;
+    end
+  end
+
+  // Count out the cycles after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count <= '0;
+    end else if (!settled) begin
+      settle_count <= settle_count + 1'b1;
+    end
+  end
+
+  assign settled = (settle_count == SETTLE_BITS'(SETTLE_CYCLES));
+
+  // Gather v and y saturation of one index
+  assign index_clip = v_clip_delay[V_CLIP_DELAY-1] || y_clip_early || y_clip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_clip_delay <= '0;
+      y_clip <= 1'b0;
+      y_clip_early <= 1'b0;
+      clip <= 1'b0;
+      clip_event <= 1'b0;
+    end else begin
+      v_clip_delay <= {v_clip_delay[V_CLIP_DELAY-2:0], v_clip};
+      y_clip <= settled && (|sample_clip);
+      if (tick.cs_first) begin
+        y_clip_early <= y_clip;
+      end else begin
+        clip <= settled && index_clip;
+      end
+      clip_event <= settled && !tick.cs_first && index_clip;
+    end
+  end
+
+  always_comb begin
+    out.dac = dac;
+    out.loopback = loopback;
+    out.clip = clip;
+    out.clip_event = clip_event;
+  end
+
+`ifndef SYNTHESIS
+  logic checks_off;
+  assign checks_off = !rst_n;
+
+  a_history_phase :
+  assert property (@(posedge clk) disable iff (checks_off) fft_out_valid |-> tick.cs_first)
+  else $error("tbx_synth: transform output off the channel-sample phase");
+
+  a_input_steady :
+  assert property (@(posedge clk) disable iff (checks_off) !tick.cs_first |-> $stable(in.chan))
+  else $error("tbx_synth: input changed inside a channel sample");
+
+  a_dac_known :
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(out))
+  else $error("tbx_synth: unknown output");
+
+  a_event_in_clip :
+  assert property (@(posedge clk) disable iff (checks_off) out.clip_event |-> out.clip)
+  else $error("tbx_synth: clip event without clip");
+
+  a_event_once :
+  assert property (@(posedge clk) disable iff (checks_off) out.clip_event |=> !out.clip_event)
+  else $error("tbx_synth: clip event twice for one index");
+
+  a_clip_steady :
+  assert property (@(posedge clk) disable iff (checks_off) !tick.cs_first |-> $stable(out.clip))
+  else $error("tbx_synth: clip changed inside a channel sample");
+
+  a_loopback_delay :
+  assert property (@(posedge clk) disable iff (checks_off) !$past(
+      checks_off, 2
+  ) |-> (out.loopback == $past(
+      out.dac, 2
+  )))
+  else $error("tbx_synth: loopback is not the DAC word two cycles late");
+
+  a_dac_zero_unsettled :
+  assert property (@(posedge clk) disable iff (checks_off) !settled |=> (out.dac == '0))
+  else $error("tbx_synth: DAC word before the pipeline filled");
+`endif
+
+endmodule
