@@ -64,7 +64,7 @@ package tbx_pkg;
   localparam int unsigned CSUM_CLIP_SLIP = 4;
   localparam int unsigned SYNTH_CLIP_SLIP = 12;
   localparam int unsigned FLAG_REACH_BEFORE = 40;
-  localparam int unsigned FLAG_REACH_AFTER = 24;
+  localparam int unsigned FLAG_REACH_AFTER = 36;
   localparam int unsigned COMMAND_LEAD = 4;
   localparam int unsigned START_GUARD = 2;
   localparam int unsigned STAGE_PIPE = 40;
@@ -289,11 +289,11 @@ package tbx_pkg;
   } synth_out_t;
 
   // Derived sizes
-  function automatic int unsigned lanes(cfg_t cfg);
+  function automatic int unsigned lane_count(cfg_t cfg);
     return cfg.tones / 2;
   endfunction
 
-  function automatic int unsigned slots(cfg_t cfg);
+  function automatic int unsigned slot_count(cfg_t cfg);
     return cfg.tones / CHANNELS;
   endfunction
 

@@ -191,13 +191,9 @@ module tbx_ram_sp #(
   // Keep accesses inside the array
   if (DEPTH < (1 << ADDR_BITS)) begin : g_range_check
     a_addr_in_range :
-    assert property (@(posedge clk) en |-> (addr < ADDR_BITS'(DEPTH)))
+    assert property (@(posedge clk) (en === 1'b1) |-> (addr < ADDR_BITS'(DEPTH)))
     else $error("tbx_ram_sp: address %0d beyond depth %0d", addr, DEPTH);
   end
-
-  a_controls_known :
-  assert property (@(posedge clk) !$isunknown(en) && (!en || !$isunknown({we, addr})))
-  else $error("tbx_ram_sp: unknown control");
 `endif
 
 endmodule

@@ -53,7 +53,7 @@ module tbx_top
   fe_cfg_t    fe_cfg;
   fe_status_t fe_status;
   events_t    events;
-  lanes_t     lanes;
+  lanes_t     lane_values;
   refs_t      refs;
   csum_out_t  csum_out;
   synth_out_t synth_out;
@@ -148,7 +148,7 @@ module tbx_top
     .tone_cfg  (tone_cfg),
     .csum_clip (csum_out.clip),
     .synth_clip(synth_out.clip),
-    .lanes     (lanes),
+    .lanes     (lane_values),
     .refs      (refs)
   );
 
@@ -161,7 +161,7 @@ module tbx_top
     .rst_n   (rst_sync_n),
     .tick    (tick),
     .headroom(headroom),
-    .lanes   (lanes),
+    .lanes   (lane_values),
     .out     (csum_out)
   );
 

@@ -1,0 +1,235 @@
+// Tone unit testbench
+
+module tb_tone;
+  import tbx_pkg::*;
+
+  localparam cfg_t CFG = CFG_SMALL;
+  localparam int unsigned TONES = CFG.tones;
+  localparam int unsigned LANES = TONES / 2;
+  localparam int unsigned ANGLES = 1 << PHASE_BITS;
+  localparam int unsigned CORDIC_LATENCY = 5;
+  localparam int unsigned RESET_CYCLES = 5;
+  localparam longint unsigned PROGRESS_CYCLES = 20000;
+  localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
+
+  typedef lane_value_t [LANES-1:0] lanes_t;
+
+  typedef struct packed {
+    ref_sign_t [TONES-1:0] sign;
+    sideband_t             sideband;
+  } refs_t;
+
+  logic                                             clk;
+  logic                                             rst_n;
+  tick_t                                            tick;
+  gen_ctl_t                                         gen_ctl;
+  stage_wr_t                                        stage_wr;
+  tone_cfg_t                                        tone_cfg;
+  logic            [           1:0]                 clips;
+  lanes_t                                           lanes;
+  refs_t                                            refs;
+
+  logic            [PHASE_BITS-1:0]                 theta;
+  lane_value_t                                      iq;
+
+  logic            [     LANES-1:0][PHASE_BITS-1:0] angles;
+
+  string                                            vectors;
+  longint unsigned                                  cycle_count;
+  int unsigned                                      errors;
+
+  tbx_tone #(
+      .CFG    (CFG),
+      .lanes_t(lanes_t),
+      .refs_t (refs_t)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tick      (tick),
+      .gen_ctl   (gen_ctl),
+      .stage_wr  (stage_wr),
+      .tone_cfg  (tone_cfg),
+      .csum_clip (clips[1]),
+      .synth_clip(clips[0]),
+      .lanes     (lanes),
+      .refs      (refs)
+  );
+
+  tbx_cordic #(
+      .CFG  (CFG),
+      .req_t(logic [PHASE_BITS-1:0]),
+      .rsp_t(lane_value_t)
+  ) u_cordic (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .theta(theta),
+      .iq   (iq)
+  );
+
+  // Probe the CORDIC input of every lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_probe
+    localparam int unsigned GROUP = lane / (LANES / CHANNELS);
+    localparam int unsigned SLOT = lane % (LANES / CHANNELS);
+    assign angles[lane] = dut.g_group[GROUP].g_lane[SLOT].u_lane.theta_q;
+  end
+
+  // Toggle the clock and watch the cycle count
+  initial begin
+    clk = 1'b0;
+    cycle_count = 0;
+    forever begin
+      #5 clk = 1'b1;
+      cycle_count++;
+      if (cycle_count > WATCHDOG_CYCLES) $fatal(1, "tb_tone: watchdog expired");
+      #5 clk = 1'b0;
+    end
+  end
+
+  // Open a vector file
+  function automatic int open_vectors(string name);
+    int fd;
+    fd = $fopen({vectors, "/", name}, "r");
+    if (fd == 0) $fatal(1, "tb_tone: cannot open %s/%s", vectors, name);
+    return fd;
+  endfunction
+
+  // Report a mismatch and stop after a few
+  task automatic fail(string what);
+    errors++;
+    $error("tb_tone: %s", what);
+    if (errors >= 10) $fatal(1, "tb_tone: too many mismatches");
+  endtask
+
+  // Drive idle inputs and hold reset
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    tick = '0;
+    gen_ctl = '0;
+    stage_wr = '0;
+    tone_cfg = '{
+        n_pending: WINDOW_BITS'(N_RESET),
+        delay: DELAY_BITS'(DELAY_RESET),
+        delay_wr: 1'b0
+    };
+    clips = '0;
+    theta = '0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    tick.cs_first = 1'b1;
+    rst_n = 1'b1;
+  endtask
+
+  // Run every angle through the CORDIC
+  task automatic check_cordic();
+    int fd;
+    logic [31:0] expected[ANGLES];
+    $display("tb_tone: CORDIC over %0d angles", ANGLES);
+    fd = open_vectors("cordic.txt");
+    for (int angle = 0; angle < ANGLES; angle++) begin
+      if ($fscanf(fd, "%h", expected[angle]) != 1) $fatal(1, "tb_tone: cordic.txt too short");
+    end
+    $fclose(fd);
+    for (int cycle = 0; cycle < ANGLES + CORDIC_LATENCY; cycle++) begin
+      @(negedge clk);
+      if (cycle >= CORDIC_LATENCY) begin
+        int angle = cycle - CORDIC_LATENCY;
+        if (iq !== expected[angle][2*LANE_VALUE_BITS-1:0]) begin
+          fail($sformatf("CORDIC angle %0d gave %h, expected %h", angle, iq, expected[angle]));
+        end
+      end
+      theta         = PHASE_BITS'(cycle);
+      tick.cs_first = !tick.cs_first;
+    end
+    $display("tb_tone: CORDIC done, %0d mismatches", errors);
+  endtask
+
+  // Play cycles.txt and compare every cycle
+  task automatic play_cycles();
+    int fd;
+    int fields;
+    longint unsigned cycle;
+    logic [7:0] ctl_word;
+    logic [63:0] stage_word;
+    logic [31:0] config_word;
+    logic [3:0] clip_word;
+    lanes_t lanes_expected;
+    refs_t refs_expected;
+    refs_t refs_mask;
+    logic [3:0] angle_known;
+    logic [LANES-1:0][PHASE_BITS-1:0] angles_expected;
+
+    fd = open_vectors("cycles.txt");
+    reset_dut();
+    cycle = 0;
+    forever begin
+      fields = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h\n",
+          ctl_word,
+          stage_word,
+          config_word,
+          clip_word,
+          lanes_expected,
+          refs_expected,
+          refs_mask,
+          angle_known,
+          angles_expected
+      );
+      if (fields != 9) break;
+
+      // Compare the outputs of this cycle
+      if (lanes !== lanes_expected) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lanes[lane] !== lanes_expected[lane]) begin
+            fail($sformatf(
+                 "cycle %0d lane %0d: %h, expected %h",
+                 cycle,
+                 lane,
+                 lanes[lane],
+                 lanes_expected[lane]
+                 ));
+            break;
+          end
+        end
+      end
+      if (angle_known[0] && angles !== angles_expected) begin
+        fail($sformatf("cycle %0d angles %h, expected %h", cycle, angles, angles_expected));
+      end
+      if (((refs ^ refs_expected) & refs_mask) !== '0) begin
+        fail($sformatf(
+             "cycle %0d refs %h, expected %h under mask %h", cycle, refs, refs_expected, refs_mask
+             ));
+      end
+
+      // Drive the inputs of this cycle
+      tick.count    = TIME_BITS'(4 * cycle);
+      tick.cs_first = !cycle[0];
+      tick.parity   = cycle[1];
+      gen_ctl       = gen_ctl_t'(ctl_word[$bits(gen_ctl_t)-1:0]);
+      stage_wr      = stage_wr_t'(stage_word[$bits(stage_wr_t)-1:0]);
+      tone_cfg      = tone_cfg_t'(config_word[$bits(tone_cfg_t)-1:0]);
+      clips         = clip_word[1:0];
+
+      if (cycle % PROGRESS_CYCLES == 0) begin
+        $display("tb_tone: cycle %0d, channel sample %0d, %0d mismatches", cycle, cycle / 2,
+                 errors);
+      end
+      cycle++;
+      @(negedge clk);
+    end
+    $fclose(fd);
+    if (cycle == 0) $fatal(1, "tb_tone: cycles.txt is empty");
+    $display("tb_tone: played %0d cycles", cycle);
+  endtask
+
+  initial begin
+    errors = 0;
+    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "tb_tone: +vectors=DIR is required");
+    reset_dut();
+    check_cordic();
+    play_cycles();
+    if (errors != 0) $fatal(1, "tb_tone: %0d mismatches", errors);
+    $display("PASS tb_tone");
+    $finish;
+  end
+
+endmodule
