@@ -176,10 +176,12 @@ Window flags
 Each completed window with demodulator indices a to e - 1 (e is the index of its finish) carries three flags.
 
 * Over-range: any analysis output with demodulator index a to e - 1 carries the over-range flag.
-* Clip: any sideband clip bit at demodulator index a - 40 to e - 1 + 24.
-* Reconfiguration: the window is first-of-epoch, or it is the last of its epoch. It is the last when its finish carries no start (a stop), when the start at its finish is first-of-epoch (a landing or a restart on the boundary), or when an abort reaches the demodulators at an index from e + 1 to e + 24.
+* Clip: any sideband clip bit at demodulator index a - 40 to e - 1 + 36.
+* Reconfiguration: the window is first-of-epoch, or it is the last of its epoch. It is the last when its finish carries no start (a stop), when the start at its finish is first-of-epoch (a landing or a restart on the boundary), or when an abort reaches the demodulators at an index from e + 1 to e + 36.
 
-The flags are final at demodulator index e + 24, and the window's frame is released only after that.
+The flags are final at demodulator index e + 36, and the window's frame is released only after that.
+
+These reaches cover every sample that a clip or a change can touch through both banks when D is within 8 channel samples of the loop's actual delay, which is 44 in digital loopback. A saturated synthesis sample of index M reaches demodulator indices M + 28 to M + 59 in loopback and is recorded at M + 12 + D, which is why the reach after the window is 36.
 
 Frames
 ------

@@ -109,7 +109,7 @@ Registers answer in the first access cycle, with no wait state. Table accesses w
 
    * - Request
      - Error bit
-   * - ``N_NEXT`` written with a value below 1,024 or odd
+   * - ``N_NEXT`` written with a value below 1,024, above 65,535, or odd
      - ``N_ILLEGAL``
    * - ``COMMIT`` while a change is pending
      - ``COMMIT_REJECTED``
