@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+# Stimulus and expected files for one case
+import argparse
+import os
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from tbx_model import BlockModel, joint_period  # noqa: E402
+from tbx_model.case import load_case  # noqa: E402
+from tbx_model.control import NAMES, REGISTERS, Access  # noqa: E402
+from tbx_model.noise import ready_pattern  # noqa: E402
+
+FINAL_COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "ABORTS", "SATURATIONS")
+FINAL_READ_SPACING = 4
+
+
+class CaseError(Exception):
+    pass
+
+
+def describe(access):
+    name = NAMES.get(access.address, f"0x{access.address:04X}")
+    return f"{'write' if access.write else 'read'} {name} at cycle {access.cycle}"
+
+
+# Compare the case's stated outcomes with the model
+def check_expectations(accesses):
+    problems = []
+    for access in accesses:
+        source = access.source
+        if "error" in source and bool(source["error"]) != bool(access.error):
+            problems.append(f"{describe(access)}: case expects error={int(bool(source['error']))}, "
+                            f"model gives {access.error} ({access.reason or 'accepted'})")
+        if not access.write and "mask" in source:
+            access.mask &= int(source["mask"], 0) if isinstance(source["mask"], str) else int(source["mask"])
+        if not access.write and "expect" in source:
+            expected = int(source["expect"], 0) if isinstance(source["expect"], str) else int(source["expect"])
+            if access.mask == 0:
+                print(f"  note: {describe(access)} is left unchecked ({access.reason or 'masked by the case'})")
+            elif (expected ^ access.read_data) & access.mask:
+                problems.append(f"{describe(access)}: case expects 0x{expected:08X}, model gives "
+                                f"0x{access.read_data:08X} under mask 0x{access.mask:08X}")
+    if problems:
+        raise CaseError("case disagrees with the model:\n  " + "\n  ".join(problems))
+
+
+def write_noise(path, noise, cycles):
+    noise_re, noise_im, noise_ovr = noise
+    words = np.zeros((cycles, 8), dtype=np.uint16)
+    for lane in range(4):
+        words[:, 2 * (3 - lane)] = (noise_im[lane::4][:cycles] & 0xFFFF).astype(np.uint16)
+        words[:, 2 * (3 - lane) + 1] = (noise_re[lane::4][:cycles] & 0xFFFF).astype(np.uint16)
+    text = words.astype(">u2").tobytes().hex()
+    over = noise_ovr[:4 * cycles].reshape(cycles, 4).astype(np.int64) @ np.array([1, 2, 4, 8])
+    with open(path, "w") as handle:
+        for cycle in range(cycles):
+            handle.write(f"{text[32 * cycle:32 * cycle + 32]} {over[cycle]:x}\n")
+
+
+def generate(case_path, out_dir, quiet=False):
+    say = (lambda text: None) if quiet else (lambda text: print(text, flush=True))
+    began = time.time()
+    case = load_case(case_path)
+    tones, cycles = case["tones"], case["cycles"]
+    accesses = case["accesses"]
+    say(f"case {os.path.basename(case_path)}: {tones} tones, {cycles} cycles, {len(accesses)} transfers")
+
+    # Append the counter reads
+    final_reads = []
+    if case["counter_reads"]:
+        first = cycles - FINAL_READ_SPACING * (len(FINAL_COUNTERS) + 1)
+        last_listed = max((access.cycle for access in accesses), default=0)
+        if first <= last_listed:
+            raise CaseError("no room for the counter reads at the end of the run")
+        for number, name in enumerate(FINAL_COUNTERS):
+            final_reads.append(Access(first + FINAL_READ_SPACING * number, False, REGISTERS[name], 0, {}))
+    accesses = accesses + final_reads
+
+    # Reject overlapping transfers
+    ordered = sorted(accesses, key=lambda access: access.cycle)
+    for before, after in zip(ordered, ordered[1:]):
+        if after.cycle - before.cycle < 2:
+            raise CaseError(f"{describe(after)} starts before {describe(before)} has finished")
+
+    ready = ready_pattern(cycles, case["ready"], case["seed"])
+    model = BlockModel(tones, cycles, accesses, case["converter"], ready=ready, seed=case["seed"],
+                       progress=lambda text: say("  " + text))
+    model.run()
+    check_expectations(model.control.accesses)
+    os.makedirs(out_dir, exist_ok=True)
+
+    # Write bus transfers
+    with open(os.path.join(out_dir, "apb.txt"), "w") as handle:
+        for access in model.control.accesses:
+            kind = "W" if access.write else "R"
+            data = access.data if access.write else access.read_data & access.mask
+            mask = 0 if access.write else access.mask
+            handle.write(f"{access.cycle} {kind} {access.address:04x} {data & 0xFFFFFFFF:08x} "
+                         f"{access.error} {mask:08x}\n")
+
+    converter = case["converter"]
+    with open(os.path.join(out_dir, "converter.txt"), "w") as handle:
+        handle.write(f"delay {converter['delay']}\ngain_re {converter['gain_re']}\ngain_im {converter['gain_im']}\n")
+    write_noise(os.path.join(out_dir, "noise.hex"), model.noise, cycles)
+    with open(os.path.join(out_dir, "ready.txt"), "w") as handle:
+        handle.write("\n".join("1" if value else "0" for value in ready) + "\n")
+    say("  stimulus written")
+
+    # Write frames and windows
+    sent = [entry for entry in model.completed if entry["output"] == "sent"]
+    maybe = [entry for entry in model.completed if entry["output"] == "uncertain"]
+    with open(os.path.join(out_dir, "expected.txt"), "w") as handle:
+        for entry in sent:
+            handle.write(f"{entry['window'].sequence} {entry['frame'].hex()}\n")
+    with open(os.path.join(out_dir, "maybe.txt"), "w") as handle:
+        for entry in maybe:
+            handle.write(f"{entry['window'].sequence} {entry['frame'].hex()}\n")
+    with open(os.path.join(out_dir, "windows.txt"), "w") as handle:
+        for entry in model.completed:
+            window = entry["window"]
+            handle.write(f"{window.sequence} {window.start} {window.length} {window.delay} {entry['end']} "
+                         f"{entry['flags']:x} {entry['truth_ovr']} {entry['truth_clip']} {entry['truth_reconf']} "
+                         f"{window.epoch}\n")
+
+    # Write final counters
+    uncertain = []
+    with open(os.path.join(out_dir, "counters.txt"), "w") as handle:
+        for name in FINAL_COUNTERS:
+            value, certain = model.counter_value(name, cycles)
+            handle.write(f"{name} {value}\n")
+            if not certain:
+                uncertain.append(name)
+
+    # Check the invariant on the model
+    violations = [entry["window"].sequence for entry in model.completed
+                  if (entry["truth_ovr"] and not entry["flags"] & 1) or (entry["truth_clip"] and not entry["flags"] & 2)
+                  or (entry["truth_reconf"] and not entry["flags"] & 4)]
+    epochs = sorted({entry["window"].epoch for entry in model.completed})
+    lines = [
+        f"case: {os.path.basename(case_path)}",
+        f"description: {case['description']}",
+        f"tones: {tones}",
+        f"cycles: {cycles}",
+        f"joint period P: {joint_period()}",
+        f"window starts: {len(model.control.windows)}",
+        f"completed windows: {len(model.completed)}",
+        f"aborted windows: {sum(window.kind == 'abort' for window in model.control.windows)}",
+        f"frames expected: {len(sent)}",
+        f"frames that may be dropped (maybe.txt): {len(maybe)}",
+        f"frames dropped: {sum(entry['output'] == 'dropped' for entry in model.completed)}",
+        f"landings at generator index: {' '.join(map(str, model.control.landings)) or 'none'}",
+        f"epochs of completed windows: {' '.join(map(str, epochs)) or 'none'}",
+        f"unchecked counters (event near the end): {' '.join(uncertain) or 'none'}",
+        f"windows whose flags miss the physical truth: {' '.join(map(str, violations)) or 'none'}",
+        f"unchecked reads: {sum(1 for access in model.control.accesses if not access.write and access.mask == 0)}",
+    ]
+    with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    for line in lines[2:]:
+        say("  " + line)
+    say(f"  done in {time.time() - began:.1f} s")
+    return model
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write stimulus and expected files for one case.")
+    parser.add_argument("case", help="case file (JSON)")
+    parser.add_argument("--out", required=True, help="output directory")
+    parser.add_argument("--quiet", action="store_true")
+    arguments = parser.parse_args()
+    try:
+        generate(arguments.case, arguments.out, arguments.quiet)
+    except CaseError as error:
+        print(f"gen_case: {error}", file=sys.stderr)
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

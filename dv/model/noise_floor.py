@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+# Noise floor against the float64 chain
+import argparse
+import os
+import struct
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from tbx_model import BlockModel  # noqa: E402
+from tbx_model.case import load_case  # noqa: E402
+from tbx_model.floatmodel import FloatChain  # noqa: E402
+from tbx_model.noise import ready_pattern  # noqa: E402
+
+DEFAULT_CASE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", "noise_floor_1024.json")
+LIMIT_DB = 1.5
+SEGMENT = 16
+
+
+def read_frames(path, tones):
+    """Tone values by sequence number from a file in expected.txt format."""
+    frames = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 2:
+                continue
+            data = bytes.fromhex(fields[1])
+            records = np.frombuffer(data[32:32 + 9 * tones], dtype=np.uint8).reshape(tones, 9)
+            values_i = records[:, 0:4].copy().view("<i4").reshape(-1).astype(np.float64)
+            values_q = records[:, 4:8].copy().view("<i4").reshape(-1).astype(np.float64)
+            frames[int(fields[0])] = {"values": values_i + 1j * values_q, "flags": data[20],
+                                      "sequence": struct.unpack_from("<I", data, 0)[0]}
+    return frames
+
+
+def welch_noise(series, segment=SEGMENT):
+    """Mean Welch power density of each row, leaving out the bins next to DC."""
+    length = series.shape[1]
+    segment = min(segment, length)
+    step = segment // 2
+    taper = np.hanning(segment + 2)[1:-1]
+    spectra = []
+    for begin in range(0, length - segment + 1, step):
+        part = series[:, begin:begin + segment]
+        part = part - part.mean(axis=1, keepdims=True)
+        spectra.append(np.abs(np.fft.fft(part * taper, axis=1)) ** 2 / np.sum(taper ** 2))
+    density = np.mean(spectra, axis=0)
+    return density[:, 2:-1].mean(axis=1)
+
+
+def score(case_path=DEFAULT_CASE, frames_path=None, windows=64, progress=print):
+    say = progress
+    began = time.time()
+    case = load_case(case_path)
+    ready = ready_pattern(case["cycles"], case["ready"], case["seed"])
+    model = BlockModel(case["tones"], case["cycles"], case["accesses"], case["converter"], ready=ready,
+                       seed=case["seed"], progress=lambda text: say("  " + text)).run()
+    say(f"bit-accurate model done in {time.time() - began:.1f} s")
+    chain = FloatChain(model).run()
+    say(f"float64 chain done in {time.time() - began:.1f} s")
+
+    # Take the first clean windows
+    usable = [entry for entry in model.completed if entry["flags"] == 0][:windows]
+    if len(usable) < windows:
+        raise SystemExit(f"only {len(usable)} clean windows, {windows} needed")
+    reference = np.array([chain.demodulate(entry["window"]) for entry in usable]).T
+    if frames_path:
+        frames = read_frames(frames_path, model.tones)
+        missing = [entry["window"].sequence for entry in usable if entry["window"].sequence not in frames]
+        if missing:
+            raise SystemExit(f"{len(missing)} frames missing from {frames_path}, first {missing[0]}")
+        measured = np.array([frames[entry["window"].sequence]["values"] for entry in usable]).T
+        source = os.path.basename(frames_path)
+    else:
+        measured = np.array([entry["i"] + 1j * entry["q"] for entry in usable]).T.astype(np.complex128)
+        source = "bit-accurate model"
+
+    # Estimate per-tone noise
+    enabled = model.control.params[usable[0]["window"].params].enable.astype(bool)
+    noise_measured = welch_noise(measured)
+    noise_reference = welch_noise(reference)
+    excess = 10 * np.log10(noise_measured / noise_reference)
+    misses = np.nonzero(enabled & (excess > LIMIT_DB))[0]
+    say(f"{source}: {int(enabled.sum())} tones over {windows} windows")
+    say(f"  excess noise over float64: median {np.median(excess[enabled]):.2f} dB, "
+        f"worst {np.max(excess[enabled]):.2f} dB (tone {int(np.argmax(np.where(enabled, excess, -np.inf)))})")
+    for tone in misses:
+        say(f"  miss: tone {tone} excess {excess[tone]:.2f} dB")
+    say(f"{len(misses)} tones beyond {LIMIT_DB} dB")
+    return excess, misses
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Compare per-tone noise with the float64 chain.")
+    parser.add_argument("--case", default=DEFAULT_CASE, help="case file (JSON)")
+    parser.add_argument("--frames", help="frames in expected.txt format, in place of the bit-accurate model")
+    parser.add_argument("--windows", type=int, default=64)
+    arguments = parser.parse_args()
+    _, misses = score(arguments.case, arguments.frames, arguments.windows)
+    sys.exit(1 if len(misses) else 0)
+
+
+if __name__ == "__main__":
+    main()

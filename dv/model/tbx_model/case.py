@@ -1,0 +1,177 @@
+# Test case loading and tone sets
+import json
+
+import numpy as np
+
+from .control import REGISTERS, TABLE_BANK_STRIDE, TABLE_BASE, Access, N_RESET
+
+TABLE_WRITE_SPACING = 8
+DEFAULT_CONVERTER = {"delay": 0, "gain_re": 16384, "gain_im": 16384, "noise_sigma": 0.0,
+                     "glitches": [], "overloads": []}
+
+
+def number(value):
+    if isinstance(value, str):
+        return int(value, 0)
+    return int(value)
+
+
+def address_of(op, key):
+    target = op[key]
+    if isinstance(target, str) and target.upper() in REGISTERS:
+        return REGISTERS[target.upper()]
+    return number(target)
+
+
+def table_address(bank, tone, word=0):
+    return TABLE_BASE + TABLE_BANK_STRIDE * bank + 8 * tone + 4 * word
+
+
+def table_writes(cycle, entry, source):
+    address = table_address(number(entry["bank"]), number(entry["tone"]))
+    word0 = (number(entry.get("w", 0)) & 0xFFFF) | ((number(entry.get("o", 0)) & 0xFFFF) << 16)
+    word1 = (number(entry.get("a", 0)) & 7) | ((number(entry.get("en", 1)) & 1) << 4)
+    return [Access(cycle, True, address, word0, source), Access(cycle + 4, True, address + 4, word1, source)]
+
+
+# Pick tone offsets
+def pick_offsets(tones, length, rng, harmonics=15, spread=0.25, attempts=20):
+    """Channel offsets w' (mod N) such that no odd harmonic 3..harmonics of a tone's offset hits a tone
+    seen by the same channel, counting the neighbours' tones at their offset plus or minus N/2."""
+    # Retry from a fresh draw because the greedy fill can run out of room in the last channel.
+    for attempt in range(attempts):
+        try:
+            return fill_offsets(tones, length, rng, harmonics, spread)
+        except ValueError as error:
+            failure = error
+    raise failure
+
+
+def fill_offsets(tones, length, rng, harmonics, spread):
+    per_channel = tones // 16
+    orders = list(range(3, harmonics + 1, 2))
+    half = length // 2
+    limit = max(int(length * spread), per_channel + 1)
+    chosen = [[] for _ in range(16)]
+
+    def visible(channel):
+        seen = set(chosen[channel])
+        for neighbour in ((channel - 1) % 16, (channel + 1) % 16):
+            seen.update((w + half) % length for w in chosen[neighbour])
+        return seen
+
+    def clashes(candidate, channel):
+        seen = visible(channel)
+        if candidate in seen:
+            return True
+        if any((h * candidate) % length in seen or (h * candidate) % length == candidate for h in orders):
+            return True
+        for own in chosen[channel]:
+            if any((h * own) % length == candidate for h in orders):
+                return True
+        for neighbour in ((channel - 1) % 16, (channel + 1) % 16):
+            shifted = (candidate + half) % length
+            for other in chosen[neighbour]:
+                if any((h * other) % length == shifted for h in orders):
+                    return True
+            if any((h * candidate) % length == (other + half) % length
+                   for other in chosen[neighbour] for h in orders):
+                return True
+        return False
+
+    for channel in range(16):
+        for candidate in rng.permutation(np.arange(-limit, limit)) % length:
+            if len(chosen[channel]) == per_channel:
+                break
+            candidate = int(candidate)
+            if candidate in (0, half) or candidate in chosen[channel]:
+                continue
+            if harmonics and clashes(candidate, channel):
+                continue
+            chosen[channel].append(candidate)
+        if len(chosen[channel]) < per_channel:
+            raise ValueError(f"channel {channel}: only {len(chosen[channel])} of {per_channel} tones fit "
+                             f"free of harmonic collisions")
+    return np.array([w for channel in chosen for w in channel], dtype=np.int64)
+
+
+def expand_tone_set(spec, tones, length, seed, first_cycle):
+    rng = np.random.default_rng(seed + 104729)
+    count = int(spec.get("count", tones))
+    harmonics = int(spec.get("avoid_odd_harmonics", 0))
+    kind = spec.get("kind", "random")
+    if kind == "random":
+        words = pick_offsets(tones, length, rng, harmonics, float(spec.get("spread", 0.25)))
+    elif kind == "fixed":
+        words = np.array([number(w) for w in spec["words"]], dtype=np.int64)
+    else:
+        raise ValueError(f"unknown tone_set kind {kind}")
+    offsets = rng.integers(0, 65536, tones) if spec.get("random_phase", True) else np.zeros(tones, dtype=np.int64)
+    if "align_at" in spec:
+        # Line every tone up at window index align_at, where the synthesis peak lands.
+        align = int(spec["align_at"])
+        offsets = (-(((align * words) % length) << 16) // length) % 65536
+    enabled = np.zeros(tones, dtype=bool)
+    enabled[np.sort(rng.choice(tones, size=min(count, tones), replace=False))] = True
+    cycle = int(spec.get("cycle", first_cycle))
+    accesses = []
+    for tone in range(tones):
+        entry = {"bank": spec.get("bank", 1), "tone": tone, "w": int(words[tone % len(words)]),
+                 "o": int(offsets[tone]), "a": int(spec.get("amp", 2)), "en": int(enabled[tone])}
+        accesses += table_writes(cycle, entry, {"tone_set": tone})
+        cycle += TABLE_WRITE_SPACING
+    return accesses, cycle
+
+
+def window_length_of(ops):
+    length = N_RESET
+    for op in ops:
+        if str(op.get("write", "")).upper() == "N_NEXT" and not op.get("error"):
+            value = number(op["data"]) & 0xFFFF
+            if value >= 1024 and value % 2 == 0:
+                length = value
+    return length
+
+
+def load_case(path):
+    with open(path) as handle:
+        case = json.load(handle)
+    return prepare_case(case)
+
+
+def prepare_case(case):
+    tones = int(case.get("tones", 64))
+    if tones not in (64, 1024) and tones % 32:
+        raise ValueError("tone count must be a multiple of 32")
+    cycles = int(case["cycles"])
+    seed = int(case.get("seed", 1))
+    converter = dict(DEFAULT_CONVERTER)
+    converter.update(case.get("converter", {}))
+    ops = case.get("ops", [])
+    accesses = []
+
+    # Expand the tone set first
+    if "tone_set" in case:
+        spec = case["tone_set"]
+        length = int(spec.get("n", window_length_of(ops)))
+        tone_accesses, _ = expand_tone_set(spec, tones, length, seed, tones + 8)
+        accesses += tone_accesses
+
+    for index, op in enumerate(ops):
+        cycle = int(op["cycle"])
+        source = dict(op, index=index)
+        if "table" in op:
+            accesses += table_writes(cycle, op["table"], source)
+        elif "table_read" in op:
+            entry = op["table_read"]
+            address = table_address(number(entry["bank"]), number(entry["tone"]), number(entry.get("word", 0)))
+            accesses.append(Access(cycle, False, address, 0, source))
+        elif "write" in op:
+            accesses.append(Access(cycle, True, address_of(op, "write"), number(op.get("data", 0)), source))
+        elif "read" in op:
+            accesses.append(Access(cycle, False, address_of(op, "read"), 0, source))
+        else:
+            raise ValueError(f"operation {index} has no write, read or table field")
+    return {"tones": tones, "cycles": cycles, "seed": seed, "converter": converter, "accesses": accesses,
+            "ready": case.get("ready", {"percent": 100}), "description": case.get("description", ""),
+            "counter_reads": case.get("counter_reads", True)}

@@ -1,0 +1,419 @@
+# Registers and window sequencing
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .period import joint_period
+
+IDLE, RUNNING, STOPPING = 0, 1, 2
+COMMAND_LEAD = 4
+FIRST_START = 64
+N_RESET = 65520
+ID_VALUE = 0x54424D58
+
+REGISTERS = {
+    "ID": 0x000, "CONFIG": 0x004, "CONTROL": 0x008, "STATUS": 0x00C, "ERROR": 0x010,
+    "N_NEXT": 0x014, "N_ACTIVE": 0x018, "N_PENDING": 0x01C, "COMMIT": 0x020, "EPOCH": 0x024,
+    "DELAY": 0x028, "HEADROOM": 0x02C, "FE_CONTROL": 0x030, "IQ_GAIN": 0x034, "IQ_PHASE": 0x038,
+    "DC_RE": 0x03C, "DC_IM": 0x040, "COUNT_LO": 0x044, "COUNT_HI": 0x048,
+    "CSUM_CLIPS": 0x080, "SYNTH_CLIPS": 0x084, "OVERRANGES": 0x088, "DROPS": 0x08C,
+    "ABORTS": 0x090, "FRAMES": 0x094, "SATURATIONS": 0x098,
+}
+NAMES = {address: name for name, address in REGISTERS.items()}
+READ_ONLY = {"ID", "CONFIG", "STATUS", "N_ACTIVE", "N_PENDING", "EPOCH", "DC_RE", "DC_IM", "COUNT_LO", "COUNT_HI"}
+COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "DROPS", "ABORTS", "FRAMES", "SATURATIONS")
+TABLE_BASE = 0x8000
+TABLE_BANK_STRIDE = 0x2000
+
+ERROR_BITS = {"N_ILLEGAL": 0, "COMMIT_REJECTED": 1, "START_REJECTED": 2, "TABLE_REJECTED": 3,
+              "DELAY_REJECTED": 4, "VALUE_REJECTED": 5, "ADDRESS": 6}
+
+# Reads within this many channel samples of a state change are left unchecked
+READ_GUARD = 4
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+@dataclass
+class Access:
+    cycle: int
+    write: bool
+    address: int
+    data: int = 0
+    source: dict = field(default_factory=dict)
+    error: int = 0
+    read_data: int = 0
+    mask: int = 0xFFFFFFFF
+    deferred: str = ""
+    reason: str = ""
+
+
+@dataclass
+class Window:
+    start: int
+    length: int
+    delay: int
+    epoch: int
+    first: bool
+    params: int
+    end: int = -1
+    kind: str = "open"
+    sequence: int = -1
+
+
+@dataclass
+class ToneParams:
+    word: np.ndarray
+    offset: np.ndarray
+    shift: np.ndarray
+    enable: np.ndarray
+    modulus: int
+
+
+class Control:
+    def __init__(self, tones, indices, accesses):
+        self.tones = tones
+        self.indices = indices
+        self.accesses = sorted(accesses, key=lambda access: access.cycle)
+        self.period = joint_period()
+
+        # Reset register state
+        self.state = IDLE
+        self.n_next = N_RESET
+        self.n_active = N_RESET
+        self.n_pending = N_RESET
+        self.delay = 44
+        self.headroom = 4
+        self.fe_control = 0
+        self.iq_gain = 16384
+        self.iq_phase = 0
+        self.error = 0
+        self.epoch = 0
+        self.active_bank = 0
+        self.table = np.zeros((2, tones, 4), dtype=np.int64)
+        self.word0_hold = 0
+
+        # Reset sequencing state
+        self.started_once = False
+        self.scheduled_start = None
+        self.restart_at = None
+        self.stop_at = None
+        self.idle_at = None
+        self.last_start = None
+        self.current = None
+        self.pending = None
+        self.stage_busy_until = -1
+
+        zero = np.zeros(tones, dtype=np.int64)
+        self.params = [ToneParams(zero, zero, zero, zero, N_RESET)]
+        self.lane_params = 0
+        self.windows = []
+        self.landings = []
+        self.epoch_changes = []
+        self.status_changes = [tones // 2]
+        self.counter_clears = {name: [] for name in COUNTERS}
+
+        # Allocate per-index outputs
+        self.window_of = np.full(indices, -1, dtype=np.int64)
+        self.sideband_start = np.zeros(indices, dtype=bool)
+        self.sideband_finish = np.zeros(indices, dtype=bool)
+        self.sideband_abort = np.zeros(indices, dtype=bool)
+        self.delay_at = np.zeros(indices, dtype=np.int64)
+        self.headroom_changes = [(0, 4)]
+        self.frontend_changes = [(0, (0, 16384, 0))]
+
+    # Apply generator events at index g
+    def _generator_step(self, g):
+        finish = abort = start = False
+        incremented = False
+        current = self.current
+        boundary = current.start + current.length if current is not None else None
+
+        if self.restart_at == g:
+            self.restart_at = None
+            start = incremented = True
+            if current is not None and g == boundary:
+                finish = True
+            elif current is not None:
+                abort = True
+        elif self.scheduled_start == g:
+            self.scheduled_start = None
+            start = incremented = True
+        elif current is not None and g == boundary:
+            finish = True
+            if self.stop_at is not None and g >= self.stop_at:
+                self.stop_at = None
+                self.idle_at = g + self.delay + 3
+                self.status_changes.append(self.idle_at)
+            else:
+                start = True
+
+        if finish or abort:
+            current.end = g
+            current.kind = "finish" if finish else "abort"
+            self.current = None
+
+        if start:
+            pending = self.pending
+            if pending is not None and pending["decision"] <= g:
+                if pending["swap"]:
+                    self.active_bank ^= 1
+                self.n_active = pending["modulus"]
+                self.params.append(pending["params"])
+                self.lane_params = len(self.params) - 1
+                self.pending = None
+                self.landings.append(g)
+                self.status_changes.append(g)
+                incremented = True
+            if incremented:
+                self.epoch = (self.epoch + 1) & 0xFFFFFFFF
+                self.epoch_changes.append(g)
+            window = Window(g, self.n_active, self.delay, self.epoch, incremented, self.lane_params)
+            self.windows.append(window)
+            self.current = window
+
+        self.sideband_start[g] = start
+        self.sideband_finish[g] = finish
+        self.sideband_abort[g] = abort
+        self.delay_at[g] = self.delay
+        if self.current is not None:
+            self.window_of[g] = len(self.windows) - 1
+
+        if self.state == STOPPING and self.idle_at is not None and g >= self.idle_at:
+            self.state = IDLE
+            self.idle_at = None
+
+    def run(self):
+        queue = list(self.accesses)
+        position = 0
+        for g in range(self.indices):
+            self._generator_step(g)
+            while position < len(queue) and (queue[position].cycle + 1) // 2 <= g:
+                access = queue[position]
+                done = access.cycle + 1
+                if done // 2 == g:
+                    self._access(access, done, g)
+                else:
+                    raise ValueError(f"access at cycle {access.cycle} is out of order")
+                position += 1
+        for access in queue[position:]:
+            access.mask = 0
+            access.reason = "beyond the simulated range"
+        return self
+
+    def _reject(self, access, name):
+        access.error = 1
+        self.error |= 1 << ERROR_BITS[name]
+        access.reason = name
+
+    def _near(self, changes, m):
+        return any(abs(m - change) <= READ_GUARD for change in changes)
+
+    def _status(self, done, m):
+        marker = self.last_start is not None and m <= self.last_start + self.delay + 2
+        allowed = self.state != STOPPING and not marker
+        value = self.state | (allowed << 2)
+        if self.pending is not None:
+            value |= 1 << 3
+            value |= int(self.pending["swap"]) << 7
+            value |= int(self.pending["new_n"]) << 8
+        if done <= self.stage_busy_until:
+            value |= 1 << 4
+        if done < self.tones:
+            value |= 1 << 5
+        value |= self.active_bank << 6
+        return value
+
+    def _access(self, access, done, m):
+        decision = m + COMMAND_LEAD
+        address = access.address
+        data = access.data & 0xFFFFFFFF
+
+        if address >= TABLE_BASE:
+            return self._table_access(access, done, m)
+        name = NAMES.get(address)
+        if name is None:
+            access.read_data = 0
+            self._reject(access, "ADDRESS")
+            return
+
+        if not access.write:
+            access.read_data = self._read(name, access, done, m)
+            return
+
+        if name in READ_ONLY:
+            self._reject(access, "ADDRESS")
+        elif name == "CONTROL":
+            start, stop = data & 1, (data >> 1) & 1
+            if start and stop:
+                self._reject(access, "VALUE_REJECTED")
+            elif start:
+                marker = self.last_start is not None and m <= self.last_start + self.delay + 2
+                if self.state == STOPPING or marker:
+                    self._reject(access, "START_REJECTED")
+                elif self.state == IDLE:
+                    index = decision
+                    if not self.started_once and index < FIRST_START:
+                        index = FIRST_START
+                    self.started_once = True
+                    self.scheduled_start = index
+                    self.last_start = index
+                    self.state = RUNNING
+                else:
+                    self.restart_at = decision
+                    self.last_start = decision
+                self.status_changes.append(self.last_start + self.delay + 3)
+            elif stop and self.state == RUNNING:
+                self.state = STOPPING
+                self.stop_at = decision
+        elif name == "COMMIT":
+            swap, new_n = data & 1, (data >> 1) & 1
+            if not (swap or new_n):
+                self._reject(access, "VALUE_REJECTED")
+            elif self.pending is not None:
+                self._reject(access, "COMMIT_REJECTED")
+            else:
+                if new_n:
+                    self.n_pending = self.n_next
+                bank = self.active_bank ^ swap
+                entries = self.table[bank]
+                modulus = self.n_pending
+                params = ToneParams(entries[:, 0] % modulus, entries[:, 1].copy(), entries[:, 2].copy(),
+                                    entries[:, 3].copy(), modulus)
+                stage_start = max(done + 1, self.tones)
+                complete = stage_start + self.tones + 40
+                self.stage_busy_until = complete
+                self.pending = {"swap": bool(swap), "new_n": bool(new_n), "modulus": modulus, "params": params,
+                                "commit": done, "stage_start": stage_start, "complete": complete,
+                                "decision": complete // 2 + COMMAND_LEAD}
+                self.status_changes.append(complete // 2)
+        elif name == "N_NEXT":
+            value = data
+            if value < 1024 or value > 65535 or value % self.period:
+                self._reject(access, "N_ILLEGAL")
+            else:
+                self.n_next = value
+        elif name == "DELAY":
+            if data < 28 or data > 255 or self.state != IDLE:
+                self._reject(access, "DELAY_REJECTED")
+            else:
+                self.delay = data
+        elif name == "HEADROOM":
+            self.headroom = data & 7
+            self.headroom_changes.append((decision, self.headroom))
+        elif name == "FE_CONTROL":
+            if data & 3 == 3:
+                self._reject(access, "VALUE_REJECTED")
+            else:
+                self.fe_control = data & 0x1F33
+                self._frontend_change(m)
+        elif name == "IQ_GAIN":
+            self.iq_gain = signed16(data)
+            self._frontend_change(m)
+        elif name == "IQ_PHASE":
+            self.iq_phase = signed16(data)
+            self._frontend_change(m)
+        elif name == "ERROR":
+            self.error &= ~data & 0x7F
+        elif name in COUNTERS:
+            self.counter_clears[name].append(done)
+
+    def _frontend_change(self, m):
+        self.frontend_changes.append((m + 1, (self.fe_control, self.iq_gain, self.iq_phase)))
+
+    def _read(self, name, access, done, m):
+        if name == "ID":
+            return ID_VALUE
+        if name == "CONFIG":
+            return self.tones | (16 << 16) | (8 << 24)
+        if name in ("CONTROL", "COMMIT"):
+            return 0
+        if name == "STATUS":
+            if self._near(self.status_changes, m):
+                access.mask = 0
+                access.reason = "status changes nearby"
+            return self._status(done, m)
+        if name == "ERROR":
+            return self.error
+        if name == "N_NEXT":
+            return self.n_next
+        if name == "N_ACTIVE":
+            if self._near(self.landings, m):
+                access.mask = 0
+                access.reason = "landing nearby"
+            return self.n_active
+        if name == "N_PENDING":
+            return self.n_pending
+        if name == "EPOCH":
+            if self._near(self.epoch_changes, m) or (self.scheduled_start is not None
+                                                     and abs(self.scheduled_start - m) <= READ_GUARD):
+                access.mask = 0
+                access.reason = "epoch changes nearby"
+            return self.epoch
+        if name == "DELAY":
+            return self.delay
+        if name == "HEADROOM":
+            return self.headroom
+        if name == "FE_CONTROL":
+            return self.fe_control
+        if name == "IQ_GAIN":
+            return self.iq_gain & 0xFFFF
+        if name == "IQ_PHASE":
+            return self.iq_phase & 0xFFFF
+        if name in ("COUNT_LO", "COUNT_HI"):
+            access.mask = 0
+            access.reason = "free-running counter"
+            return (4 * done) & 0xFFFFFFFF if name == "COUNT_LO" else 0
+        access.deferred = name
+        return 0
+
+    def _table_access(self, access, done, m):
+        offset = access.address - TABLE_BASE
+        bank, within = divmod(offset, TABLE_BANK_STRIDE)
+        tone, word_offset = divmod(within, 8)
+        if bank > 1 or tone >= self.tones or word_offset not in (0, 4):
+            access.read_data = 0
+            self._reject(access, "ADDRESS")
+            return
+        word = word_offset // 4
+        if not access.write:
+            entry = self.table[bank, tone]
+            if word == 0:
+                access.read_data = int(entry[0] | (entry[1] << 16))
+            else:
+                access.read_data = int(entry[2] | (entry[3] << 4))
+            if self._near(self.landings, m):
+                access.mask = 0
+                access.reason = "landing nearby"
+            return
+        swap_bank = self.pending is not None and self.pending["swap"] and bank != self.active_bank
+        if bank == self.active_bank or swap_bank:
+            self._reject(access, "TABLE_REJECTED")
+            return
+        data = access.data & 0xFFFFFFFF
+        if word == 0:
+            self.word0_hold = data
+        else:
+            self.table[bank, tone] = (self.word0_hold & 0xFFFF, self.word0_hold >> 16, data & 7, (data >> 4) & 1)
+
+    # Expand register values by index
+    def headroom_by_index(self):
+        values = np.zeros(self.indices, dtype=np.int64)
+        for index, value in sorted(self.headroom_changes, key=lambda change: change[0]):
+            if index < self.indices:
+                values[index:] = value
+        return values
+
+    def frontend_by_index(self):
+        control = np.zeros(self.indices, dtype=np.int64)
+        gain = np.zeros(self.indices, dtype=np.int64)
+        phase = np.zeros(self.indices, dtype=np.int64)
+        for index, (fe, g, p) in sorted(self.frontend_changes, key=lambda change: change[0]):
+            if index < self.indices:
+                control[index:] = fe
+                gain[index:] = g
+                phase[index:] = p
+        return control, gain, phase

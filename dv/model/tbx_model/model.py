@@ -1,0 +1,363 @@
+# Block model from case to frames
+import struct
+
+import numpy as np
+
+from . import datapath
+from .control import COUNTERS, Control
+from .fixed import cordic_lut, crc32, load_prototype
+from .noise import converter_noise
+
+INT32_MIN = -(1 << 31)
+INT32_MAX = (1 << 31) - 1
+FLAG_SETTLE = 36
+CLIP_LEAD = 40
+
+
+def demodulate(control, window, y_re, y_im, chunk=datapath.CHUNK):
+    lut_i, lut_q = cordic_lut()
+    params = control.params[window.params]
+    tones = control.tones
+    channel = np.arange(tones) // (tones // datapath.CHANNELS)
+    base = window.start + window.delay - datapath.ANALYSIS_LATENCY
+    total_i = np.zeros(tones, dtype=np.int64)
+    total_q = np.zeros(tones, dtype=np.int64)
+    extreme = np.zeros(tones, dtype=bool)
+    for begin in range(0, window.length, chunk):
+        end = min(begin + chunk, window.length)
+        k = np.arange(begin, end, dtype=np.int64)
+        theta = datapath.tone_angles(params, k)
+        s_c = np.where(lut_i[theta] < 0, -1, 1)
+        s_s = np.where(lut_q[theta] < 0, -1, 1)
+        re = y_re[base + begin:base + end][:, channel]
+        im = y_im[base + begin:base + end][:, channel]
+        partial_i = np.cumsum(s_c * re + s_s * im, axis=0) + total_i
+        partial_q = np.cumsum(s_c * im - s_s * re, axis=0) + total_q
+        extreme |= (partial_i.min(axis=0) < INT32_MIN) | (partial_i.max(axis=0) > INT32_MAX)
+        extreme |= (partial_q.min(axis=0) < INT32_MIN) | (partial_q.max(axis=0) > INT32_MAX)
+        total_i = partial_i[-1]
+        total_q = partial_q[-1]
+    saturated = np.zeros(tones, dtype=bool)
+    if extreme.any():
+        total_i[extreme], total_q[extreme], saturated[extreme] = saturating_sums(
+            control, window, y_re, y_im, np.nonzero(extreme)[0])
+    return total_i, total_q, saturated
+
+
+def saturating_sums(control, window, y_re, y_im, tones_hit):
+    # Walk the window step by step for the tones that leave the 32-bit range.
+    lut_i, lut_q = cordic_lut()
+    params = control.params[window.params]
+    channel = tones_hit // (control.tones // datapath.CHANNELS)
+    base = window.start + window.delay - datapath.ANALYSIS_LATENCY
+    acc_i = np.zeros(len(tones_hit), dtype=np.int64)
+    acc_q = np.zeros(len(tones_hit), dtype=np.int64)
+    hit = np.zeros(len(tones_hit), dtype=bool)
+    word = params.word[tones_hit]
+    offset = params.offset[tones_hit]
+    for k in range(window.length):
+        theta = ((((k * word) % params.modulus) << 16) // params.modulus + offset) & 0xFFFF
+        s_c = np.where(lut_i[theta] < 0, -1, 1)
+        s_s = np.where(lut_q[theta] < 0, -1, 1)
+        re = y_re[base + k, channel]
+        im = y_im[base + k, channel]
+        next_i = acc_i + s_c * re + s_s * im
+        next_q = acc_q + s_c * im - s_s * re
+        hit |= (next_i < INT32_MIN) | (next_i > INT32_MAX) | (next_q < INT32_MIN) | (next_q > INT32_MAX)
+        acc_i = np.clip(next_i, INT32_MIN, INT32_MAX)
+        acc_q = np.clip(next_q, INT32_MIN, INT32_MAX)
+    return acc_i, acc_q, hit
+
+
+def frame_bytes(sequence, window, tones, flags, values_i, values_q, saturated):
+    header = struct.pack("<IIQHHBBH8x", sequence & 0xFFFFFFFF, window.epoch & 0xFFFFFFFF, 8 * window.start,
+                         window.length, tones, flags, 0, 0)
+    body = bytearray(header)
+    tone_flags = flags | (saturated.astype(np.int64) << 3)
+    records = np.zeros((tones, 9), dtype=np.uint8)
+    records[:, 0:4] = np.asarray(values_i, dtype="<i4").view(np.uint8).reshape(tones, 4)
+    records[:, 4:8] = np.asarray(values_q, dtype="<i4").view(np.uint8).reshape(tones, 4)
+    records[:, 8] = tone_flags
+    body += records.tobytes()
+    body += bytes(12)
+    body += struct.pack("<I", crc32(body))
+    return bytes(body)
+
+
+def window_flags(first, end, first_of_epoch, next_start, analysis_over, clip_demod, abort_demod):
+    """Flag bits of a window with demodulator indices first to end - 1. next_start is None when the
+    finish carries no start, else whether that start is first-of-epoch."""
+    offset = datapath.ANALYSIS_LATENCY
+    over = bool(analysis_over[first - offset:end - offset].any())
+    clip = bool(clip_demod[max(first - CLIP_LEAD, 0):end + FLAG_SETTLE].any())
+    last = next_start is None or next_start
+    last = last or bool(abort_demod[end + 1:end + FLAG_SETTLE + 1].any())
+    reconf = first_of_epoch or last
+    return int(over) | (int(clip) << 1) | (int(reconf) << 2)
+
+
+def cover(low, high, size):
+    """Boolean array of length size, set on every closed interval [low[i], high[i]]."""
+    difference = np.zeros(size + 1, dtype=np.int64)
+    low = np.clip(low, 0, size)
+    high = np.clip(np.asarray(high) + 1, 0, size)
+    keep = low < high
+    np.add.at(difference, low[keep], 1)
+    np.add.at(difference, high[keep], -1)
+    return np.cumsum(difference[:-1]) > 0
+
+
+class BlockModel:
+    def __init__(self, tones, cycles, accesses, converter, ready=None, seed=1, noise=None, progress=print):
+        self.tones = tones
+        self.cycles = cycles
+        self.indices = (cycles + 1) // 2 + 64
+        self.converter = converter
+        self.ready = ready
+        self.progress = progress or (lambda text: None)
+        self.control = Control(tones, self.indices, accesses)
+        if noise is None:
+            noise = converter_noise(cycles, converter, seed)
+        self.noise = noise
+
+    def run(self):
+        say = self.progress
+        control = self.control.run()
+        say(f"control: {len(control.windows)} window starts, {len(control.landings)} landings")
+        prototype = load_prototype()
+        self.prototype = prototype
+
+        # Run the excitation path
+        x_re, x_im, csum_clip = datapath.channel_sums(control, say)
+        y_re, y_im, synth_clip, v_clip = datapath.synthesis(x_re, x_im, prototype)
+        csum_clip &= control.window_of >= 0
+        self.x_re, self.x_im = x_re, x_im
+        self.y_re, self.y_im = y_re, y_im
+        self.csum_clip, self.synth_clip, self.v_clip = csum_clip, synth_clip, v_clip
+        say(f"synthesis: {int(csum_clip.sum())} csum clips, {int(synth_clip.sum())} synth clips")
+
+        # Run the converters and the analysis path
+        samples = 8 * self.indices
+        noise_re, noise_im, noise_ovr = (self._extend(part, samples) for part in self.noise)
+        settings = self.converter
+        adc_re, adc_im, adc_ovr = datapath.converter(y_re, y_im, settings["delay"], settings["gain_re"],
+                                                     settings["gain_im"], noise_re, noise_im, noise_ovr)
+        loop_re = datapath.delayed(y_re, datapath.LOOPBACK_LATENCY)
+        loop_im = datapath.delayed(y_im, datapath.LOOPBACK_LATENCY)
+        fe_control, iq_gain, iq_phase = control.frontend_by_index()
+        x2_re, x2_im, over, dc_re, dc_im = datapath.front_end(loop_re, loop_im, adc_re, adc_im, adc_ovr,
+                                                              fe_control, iq_gain, iq_phase)
+        self.dac_re, self.dac_im = datapath.delayed(y_re, datapath.DAC_LATENCY), datapath.delayed(y_im, datapath.DAC_LATENCY)
+        self.adc_re, self.adc_im, self.adc_ovr = adc_re, adc_im, adc_ovr
+        self.over = over
+        self.dc_re, self.dc_im = dc_re, dc_im
+        self.fe_control = fe_control
+        ya_re, ya_im, flagged = datapath.analysis(x2_re, x2_im, over, prototype)
+        self.analysis_re, self.analysis_im, self.analysis_over = ya_re, ya_im, flagged
+        say(f"analysis: {int(over.reshape(-1, 4).any(axis=1)[:self.cycles].sum())} over-range cycles")
+
+        self._sideband()
+        self._windows()
+        self._truth()
+        self._frames_out()
+        self._counters()
+        self._resolve_reads()
+        return self
+
+    def _extend(self, values, samples):
+        out = np.zeros(samples, dtype=values.dtype)
+        count = min(samples, len(values))
+        out[:count] = values[:count]
+        return out
+
+    # Map sideband bits to demodulator indices
+    def _sideband(self):
+        control = self.control
+        size = self.indices + 512
+        g = np.arange(self.indices)
+        clip = np.zeros(self.indices, dtype=bool)
+        clip[4:] |= self.csum_clip[:-4]
+        clip[12:] |= self.synth_clip[:-12]
+        target = g + control.delay_at
+        self.clip_demod = np.zeros(size, dtype=bool)
+        self.abort_demod = np.zeros(size, dtype=bool)
+        self.clip_demod[target[clip]] = True
+        self.abort_demod[target[control.sideband_abort]] = True
+
+    def _windows(self):
+        control = self.control
+        say = self.progress
+        self.completed = []
+        sequence = 0
+        for number, window in enumerate(control.windows):
+            if window.kind != "finish":
+                continue
+            first = window.start + window.delay
+            end = window.end + window.delay
+            if end + FLAG_SETTLE + 8 >= self.indices:
+                continue
+            window.sequence = sequence
+            sequence += 1
+            values_i, values_q, saturated = demodulate(control, window, self.analysis_re, self.analysis_im)
+            following = control.windows[number + 1] if number + 1 < len(control.windows) else None
+            next_start = None
+            if following is not None and following.start == window.end:
+                next_start = following.first
+            flags = window_flags(first, end, window.first, next_start, self.analysis_over, self.clip_demod,
+                                 self.abort_demod)
+            self.completed.append({"window": window, "first": first, "end": end, "flags": flags,
+                                   "i": values_i, "q": values_q, "saturated": saturated,
+                                   "frame": frame_bytes(window.sequence, window, self.tones, flags,
+                                                        values_i, values_q, saturated)})
+            if len(self.completed) % 16 == 0:
+                say(f"demodulator: {len(self.completed)} windows")
+        say(f"demodulator: {len(self.completed)} completed windows")
+
+    # Compute physical truth without the flag rules
+    def _lags(self, first=None, end=None):
+        """Converter-sample lags from the synthesis output to the front end, for the input selects in
+        effect over the analysis inputs of demodulator indices first to end - 1 (whole run by default)."""
+        control = self.fe_control
+        if first is not None:
+            offset = datapath.ANALYSIS_LATENCY
+            control = control[max(first - offset - 16, 0):max(end - offset, 1)]
+        select = set((control & 3).tolist())
+        lags = set()
+        if select & {1, 2}:
+            lags.add(datapath.LOOPBACK_LATENCY)
+        if select & {0, 2} and (self.converter["gain_re"] or self.converter["gain_im"]):
+            lags.add(datapath.DAC_LATENCY + self.converter["delay"])
+        return sorted(lags)
+
+    def _truth(self):
+        control = self.control
+        size = self.indices + 512
+        offset = datapath.ANALYSIS_LATENCY
+
+        # Spread over-range samples
+        samples = np.nonzero(self.over)[0]
+        reached_ovr = cover(-(-samples // 8) + offset, (samples + 127) // 8 + offset, size)
+
+        # Spread saturations through both banks
+        reached_clip = {}
+        wide = self.csum_clip | self.v_clip
+        narrow = self.synth_clip & ~self.v_clip
+        for lag in self._lags():
+            reached_clip[lag] = np.zeros(size, dtype=bool)
+            for marks, span in ((wide, 127), (narrow, 7)):
+                g = np.nonzero(marks)[0]
+                low = -(-(8 * g + lag) // 8) + offset
+                high = (8 * g + span + lag + 127) // 8 + offset
+                reached_clip[lag] |= cover(low, high, size)
+
+        # Label generator indices by epoch, -1 while idle
+        epoch_of = np.full(self.indices, -1, dtype=np.int64)
+        running = control.window_of >= 0
+        epochs = np.array([window.epoch for window in control.windows] or [0], dtype=np.int64)
+        epoch_of[running] = epochs[control.window_of[running]]
+
+        for entry in self.completed:
+            first, end = entry["first"], entry["end"]
+            entry["truth_ovr"] = int(reached_ovr[first:end].any())
+            lags = self._lags(first, end)
+            entry["truth_clip"] = int(any(reached_clip[lag][first:end].any() for lag in lags))
+            mixed = False
+            for lag in lags:
+                low = (8 * (first - offset) - 127 - lag) // 8 - 15
+                high = (8 * (end - 1 - offset) - lag) // 8
+                span = epoch_of[max(low, 0):high + 1]
+                mixed |= low < 0 or bool((span != entry["window"].epoch).any())
+            entry["truth_reconf"] = int(mixed)
+
+    # Model the output FIFO and drops
+    def _frames_out(self):
+        """Bracket the output path between an early and a late timing. A frame is sent or dropped for
+        certain only when both agree."""
+        beats = 3 + 9 * self.tones // 16
+        ready = self.ready if self.ready is not None else np.ones(self.cycles, dtype=bool)
+        ready_cycles = np.nonzero(ready)[0]
+        early = self._drain(ready_cycles, beats, start_delay=2, fill_cycles=beats, drop_delay=0)
+        late = self._drain(ready_cycles, beats, start_delay=96, fill_cycles=self.tones + 96, drop_delay=96)
+        for entry, (early_state, early_done), (late_state, late_done) in zip(self.completed, early, late):
+            if early_state == late_state == "sent" and min(early_done, late_done) >= 0 \
+                    and 2 * entry["end"] + 4000 <= self.cycles:
+                entry["output"] = "sent"
+            elif early_state == late_state == "dropped":
+                entry["output"] = "dropped"
+            else:
+                entry["output"] = "uncertain"
+
+    def _drain(self, ready_cycles, beats, start_delay, fill_cycles, drop_delay):
+        results = []
+        free_at = 0
+        entries = self.completed
+        for number, entry in enumerate(entries):
+            start = max(2 * (entry["end"] + FLAG_SETTLE) + start_delay, free_at)
+            if number + 1 < len(entries) and start > 2 * entries[number + 1]["end"] + drop_delay:
+                results.append(("dropped", start))
+                continue
+            position = np.searchsorted(ready_cycles, start)
+            last = position + beats - 1
+            last_ready = int(ready_cycles[last]) if last < len(ready_cycles) else 1 << 60
+            done = max(last_ready, start + fill_cycles)
+            free_at = done + 1
+            results.append(("sent", done if done < self.cycles else -1))
+        return results
+
+    def _counters(self):
+        control = self.control
+        events = {name: [] for name in COUNTERS}
+        events["CSUM_CLIPS"] = (2 * np.nonzero(self.csum_clip)[0] + 18).tolist()
+        events["SYNTH_CLIPS"] = (2 * np.nonzero(self.synth_clip)[0] + 34).tolist()
+        events["OVERRANGES"] = (np.nonzero(self.over.reshape(-1, 4).any(axis=1))[0] + 8).tolist()
+        for window in control.windows:
+            if window.kind == "abort":
+                events["ABORTS"].append(2 * (window.end + window.delay))
+        for entry in self.completed:
+            if entry["saturated"].any():
+                events["SATURATIONS"].append(2 * entry["end"])
+
+        # Count a drop when the next window completes, and leave reads after an open outcome unchecked.
+        self.drops_open_from = 1 << 62
+        for entry, following in zip(self.completed, self.completed[1:] + [None]):
+            decided = 2 * following["end"] if following is not None else 1 << 62
+            if entry["output"] == "dropped":
+                events["DROPS"].append(decided)
+            elif entry["output"] == "uncertain" and following is not None:
+                self.drops_open_from = min(self.drops_open_from, decided)
+        self.counter_events = {name: np.array(sorted(values), dtype=np.int64) for name, values in events.items()}
+
+    def counter_value(self, name, cycle, guard=100):
+        """Events counted by the read completing in cycle, and whether the value is certain."""
+        events = self.counter_events.get(name, np.zeros(0, dtype=np.int64))
+        clears = [c for c in self.control.counter_clears[name] if c < cycle]
+        start = max(clears) if clears else -1
+        edges = [start, cycle] if start >= 0 else [cycle]
+        certain = not any(np.any(np.abs(events - edge) <= guard) for edge in edges)
+        if name == "DROPS" and cycle + guard >= self.drops_open_from:
+            certain = False
+        count = int(((events > start) & (events <= cycle)).sum())
+        return min(count, 0xFFFFFFFF), certain
+
+    def _resolve_reads(self):
+        for access in self.control.accesses:
+            if not access.deferred:
+                continue
+            name = access.deferred
+            if name in COUNTERS:
+                if name == "FRAMES":
+                    access.mask = 0
+                    access.reason = "depends on the output timing"
+                    continue
+                value, certain = self.counter_value(name, access.cycle + 1)
+                access.read_data = value
+                if not certain:
+                    access.mask = 0
+                    access.reason = "counter event nearby"
+            elif name in ("DC_RE", "DC_IM"):
+                m = (access.cycle + 1) // 2
+                values = self.dc_re if name == "DC_RE" else self.dc_im
+                access.read_data = int(values[min(m, len(values) - 1)]) & 0xFFFFFFFF
+                if m == 0 or m + 2 >= len(values) or values[m - 1] != values[m] or values[m] != values[m + 2]:
+                    access.mask = 0
+                    access.reason = "estimate moving"
