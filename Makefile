@@ -16,7 +16,9 @@ UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 TOP_CASES := $(filter-out noise_floor%,$(CASES))
 
-VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats
+# Assertions sample the synchronized reset in disable iff, which Verilator reports as a
+# reset net used synchronously; no logic uses it that way.
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --quiet-stats
 SLANG := slang --quiet
 
 .PHONY: help lint test elab model-test noise-floor mutants clean

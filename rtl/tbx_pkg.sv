@@ -10,8 +10,11 @@ package tbx_pkg;
     int unsigned desc_depth;
   } cfg_t;
 
+  // Both builds are declared in each, so one of them is always unused there
+  /* verilator lint_off UNUSEDPARAM */
   localparam cfg_t CFG_PRODUCT = '{tones: 1024, taps: 8, delay_depth: 256, desc_depth: 4};
   localparam cfg_t CFG_SMALL = '{tones: 64, taps: 8, delay_depth: 256, desc_depth: 4};
+  /* verilator lint_on UNUSEDPARAM */
 
   // Build selected by the file list
 `ifdef TBX_SMALL
@@ -30,7 +33,6 @@ package tbx_pkg;
   localparam int unsigned SAMPLE_BITS = 16;
   localparam int unsigned PHASE_BITS = 16;
   localparam int unsigned WINDOW_BITS = 16;
-  localparam int unsigned CORDIC_BITS = 6;
   localparam int unsigned LANE_VALUE_BITS = 13;
   localparam int unsigned AMP_BITS = 3;
   localparam int unsigned HEADROOM_BITS = 3;
@@ -40,7 +42,6 @@ package tbx_pkg;
   localparam int unsigned SEQ_BITS = 32;
   localparam int unsigned TIME_BITS = 64;
   localparam int unsigned SWEEP_BITS = 16;
-  localparam int unsigned COUNTER_BITS = 32;
   localparam int unsigned AXIS_BYTES = 16;
   localparam int unsigned AXIS_BITS = 128;
   localparam int unsigned APB_ADDR_BITS = 16;
@@ -50,7 +51,6 @@ package tbx_pkg;
   localparam int unsigned N_MIN = 1024;
   localparam int unsigned N_MAX = 65535;
   localparam int unsigned N_RESET = 65520;
-  localparam int unsigned JOINT_PERIOD = 2;
 
   // Loop timing in channel samples
   localparam int unsigned LAT_TONE = 6;
@@ -61,14 +61,11 @@ package tbx_pkg;
   localparam int unsigned DELAY_MIN = LAT_TONE + LAT_CSUM + LAT_SYNTH + LAT_LOOPBACK + LAT_ANLY;
   localparam int unsigned DELAY_MAX = 255;
   localparam int unsigned DELAY_RESET = 44;
-  localparam int unsigned CSUM_CLIP_SLIP = 4;
-  localparam int unsigned SYNTH_CLIP_SLIP = 12;
   localparam int unsigned FLAG_REACH_BEFORE = 40;
   localparam int unsigned FLAG_REACH_AFTER = 36;
   localparam int unsigned COMMAND_LEAD = 4;
   localparam int unsigned START_GUARD = 2;
   localparam int unsigned STAGE_PIPE = 40;
-  localparam int unsigned QMON_LATENCY = 2;
 
   // Flag byte
   localparam int unsigned FLAG_OVERRANGE = 0;
@@ -288,17 +285,9 @@ package tbx_pkg;
     logic       clip_event;
   } synth_out_t;
 
-  // Derived sizes
-  function automatic int unsigned lane_count(cfg_t cfg);
-    return cfg.tones / 2;
-  endfunction
-
-  function automatic int unsigned slot_count(cfg_t cfg);
-    return cfg.tones / CHANNELS;
-  endfunction
-
-  function automatic int unsigned frame_beats(cfg_t cfg);
-    return 2 + (9 * cfg.tones) / AXIS_BYTES + 1;
+  // Frame length in beats
+  function automatic int unsigned frame_beats(int unsigned tones);
+    return 2 + (9 * tones) / AXIS_BYTES + 1;
   endfunction
 
 endpackage

@@ -18,7 +18,7 @@ module tbx_pkt
 );
 
   localparam int unsigned TONES = CFG.tones;
-  localparam int unsigned FRAME_BEATS = frame_beats(CFG);
+  localparam int unsigned FRAME_BEATS = frame_beats(CFG.tones);
   localparam int unsigned FIFO_DEPTH = FRAME_BEATS;
   localparam int unsigned ROOM_LIMIT = FIFO_DEPTH - FRAME_BEATS;
   localparam int unsigned BEAT_INDEX_BITS = $clog2(FRAME_BEATS);

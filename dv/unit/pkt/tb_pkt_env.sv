@@ -11,7 +11,7 @@ module tb_pkt_env
 );
 
   localparam int unsigned TONES = CFG.tones;
-  localparam int unsigned FRAME_BEATS = frame_beats(CFG);
+  localparam int unsigned FRAME_BEATS = frame_beats(CFG.tones);
   localparam int unsigned WINDOW_PERIOD = 2 * TONES;
   localparam int unsigned FAST_PERIOD = TONES + 64;
   localparam int unsigned STALL_WINDOWS = 6;
