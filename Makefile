@@ -81,10 +81,12 @@ build-case-%:
 mutants:
 	$(PYTHON) scripts/run_mutants.py
 
+# Noise floor at 1,024 tones, scored against the float64 chain
 noise-floor:
 	@mkdir -p $(BUILD)/cases/noise_floor
 	$(PYTHON) dv/model/gen_case.py dv/tests/cases/noise_floor.json --out $(BUILD)/cases/noise_floor
-	$(SIM_RUN) -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(BUILD)/cases/noise_floor
+	$(SIM_RUN) +define+TBX_TONES=1024 -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(BUILD)/cases/noise_floor
+	$(PYTHON) dv/model/noise_floor.py --case dv/tests/cases/noise_floor.json --frames $(BUILD)/cases/noise_floor/received.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -15,7 +15,7 @@ from tbx_model.case import load_case  # noqa: E402
 from tbx_model.floatmodel import FloatChain  # noqa: E402
 from tbx_model.noise import ready_pattern  # noqa: E402
 
-DEFAULT_CASE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", "noise_floor_1024.json")
+DEFAULT_CASE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "noise_floor.json")
 LIMIT_DB = 1.5
 SEGMENT = 16
 

@@ -1,0 +1,246 @@
+// Frame checker
+
+module tb_frame_check #(
+  parameter int TONES = 64,
+  parameter int BEATS = 3 + 9 * TONES / 16
+) (
+  input  logic       clk,
+  input  logic       active,
+  input  logic       final_segment,
+  input  logic       frame_strobe,
+  input  int         frame_cycle,
+  input  logic [7:0] frame_bytes[16 * BEATS],
+  input  logic       drops_valid,
+  input  logic [31:0] drops_value,
+  input  logic       finish,
+  output logic       final_done,
+  output int         errors
+);
+  import tb_pkg::*;
+
+  localparam int FRAME_BYTES = 16 * BEATS;
+  localparam int CRC_OFFSET = FRAME_BYTES - 4;
+  localparam int MISMATCH_PRINTS = 8;
+
+  string   expected[longint];
+  string   optional[longint];
+  window_t windows[longint];
+  bit      have_windows;
+  longint  last_expected;
+  bit      received[longint];
+  longint  highest;
+  longint  previous;
+  int      matched;
+  int      ignored;
+  bit      drops_checked;
+  int      capture;
+
+  // Load one file of frames, keyed by sequence number
+  function automatic void load_frames(string path, bit required, ref string frames[longint]);
+    string line;
+    string words[$];
+    int fd;
+    int line_number;
+
+    line_number = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      if (required) $fatal(1, "tb_frame_check: cannot open %s", path);
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      longint sequence_number;
+      string  text;
+      line_number++;
+      if (blank_line(line)) continue;
+      split_words(line, words);
+      text = words[words.size() - 1];
+      if (text.len() != 2 * FRAME_BYTES)
+        $fatal(1, "tb_frame_check: %s line %0d holds %0d hex digits, a %0d-tone frame has %0d",
+               path, line_number, text.len(), TONES, 2 * FRAME_BYTES);
+      if (words.size() > 1) begin
+        sequence_number = parse_int(words[0]);
+      end else begin
+        sequence_number = 0;
+        for (int i = 3; i >= 0; i--)
+          sequence_number = (sequence_number << 8) | longint'(parse_hex(text.substr(2 * i, 2 * i + 1)));
+      end
+      frames[sequence_number] = text;
+      if (sequence_number > last_expected) last_expected = sequence_number;
+    end
+    $fclose(fd);
+  endfunction
+
+  // Load expected frames and windows
+  // maybe.txt holds frames that the model cannot tell sent from dropped,
+  // because the run ends near them. Each is compared if it arrives.
+  initial begin
+    automatic string dir = case_dir();
+    last_expected = -1;
+    load_frames({dir, "/expected.txt"}, 1, expected);
+    load_frames({dir, "/maybe.txt"}, 0, optional);
+    have_windows = load_windows({dir, "/windows.txt"}, windows) >= 0;
+
+    // Open the capture of received frames
+    begin
+      string path;
+      if (!$value$plusargs("frames_out=%s", path)) path = {dir, "/received.txt"};
+      capture = $fopen(path, "w");
+      if (capture == 0) $display("tb_frame_check: cannot write %s, frames are not captured", path);
+    end
+    $display("tb_frame_check: %0d expected and %0d optional frames up to sequence number %0d, %0d windows",
+             expected.num(), optional.num(), last_expected, windows.num());
+  end
+
+  // Report a fault
+  function automatic void fault(string message);
+    errors++;
+    $display("ERROR tb_frame_check: %s", message);
+  endfunction
+
+  // Read a little-endian field
+  function automatic longint unsigned field(int offset, int size);
+    longint unsigned value = 0;
+    for (int i = size - 1; i >= 0; i--) value = (value << 8) | longint'(frame_bytes[offset + i]);
+    return value;
+  endfunction
+
+  // Check one received frame
+  task automatic check_frame();
+    longint      sequence_number = longint'(field(0, 4));
+    longint      epoch = longint'(field(4, 4));
+    longint      length = longint'(field(16, 2));
+    longint      tone_count = longint'(field(18, 2));
+    logic [7:0]  flags = frame_bytes[20];
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    string       tag = $sformatf("frame %0d (last beat in cycle %0d)", sequence_number, frame_cycle);
+
+    // Capture the frame in the layout of expected.txt
+    if (capture != 0 && final_segment) begin
+      $fwrite(capture, "%0d ", sequence_number);
+      for (int i = 0; i < FRAME_BYTES; i++) $fwrite(capture, "%02x", frame_bytes[i]);
+      $fwrite(capture, "\n");
+    end
+
+    // Recompute the CRC
+    for (int i = 0; i < CRC_OFFSET; i++) crc = crc32_byte(crc, frame_bytes[i]);
+    crc = ~crc;
+    if (crc !== 32'(field(CRC_OFFSET, 4)))
+      fault($sformatf("%s: CRC 0x%08h in the frame, 0x%08h computed", tag, 32'(field(CRC_OFFSET, 4)), crc));
+
+    // Check the fixed fields
+    if (tone_count != longint'(TONES)) fault($sformatf("%s: tone count %0d, build has %0d", tag, tone_count, TONES));
+    if (flags[7:3] != 0 || frame_bytes[21] != 0 || field(24, 8) != 0)
+      fault($sformatf("%s: reserved header bits set", tag));
+    for (int tone = 0; tone < TONES; tone++)
+      if (frame_bytes[40 + 9 * tone][7] != 1'b0 || frame_bytes[40 + 9 * tone][2:0] != flags[2:0])
+        fault($sformatf("%s: flag byte 0x%02h of tone %0d disagrees with window flags 0x%02h",
+                        tag, frame_bytes[40 + 9 * tone], tone, flags));
+    for (int i = 32 + 9 * TONES; i < CRC_OFFSET; i++)
+      if (frame_bytes[i] != 0) fault($sformatf("%s: trailer byte %0d is 0x%02h", tag, i, frame_bytes[i]));
+
+    // Check the order of sequence numbers
+    if (received.exists(sequence_number)) fault($sformatf("%s: sequence number received twice", tag));
+    else if (previous >= 0 && sequence_number < previous)
+      fault($sformatf("%s: sequence number after %0d", tag, previous));
+    received[sequence_number] = 1;
+    previous = sequence_number;
+    if (sequence_number > highest) highest = sequence_number;
+
+    if (sequence_number > last_expected) begin
+      ignored++;
+      return;
+    end
+
+    // Compare with the model bit for bit
+    if (!expected.exists(sequence_number) && !optional.exists(sequence_number)) begin
+      fault($sformatf("%s: unexpected frame, the model %s", tag,
+                      windows.exists(sequence_number) ? "drops it" : "has no such window"));
+    end else begin
+      string text = expected.exists(sequence_number) ? expected[sequence_number] : optional[sequence_number];
+      int    differences = 0;
+      for (int i = 0; i < FRAME_BYTES; i++) begin
+        logic [7:0] value = 8'(parse_hex(text.substr(2 * i, 2 * i + 1)));
+        if (value !== frame_bytes[i]) begin
+          if (differences < MISMATCH_PRINTS)
+            $display("ERROR tb_frame_check: %s byte %0d: expected 0x%02h, seen 0x%02h",
+                     tag, i, value, frame_bytes[i]);
+          differences++;
+        end
+      end
+      if (differences > 0) fault($sformatf("%s: %0d bytes differ from the model", tag, differences));
+      else matched++;
+    end
+
+    // Check the window against the model's truth
+    if (have_windows) begin
+      if (!windows.exists(sequence_number)) begin
+        fault($sformatf("%s: no window in windows.txt", tag));
+      end else begin
+        window_t window = windows[sequence_number];
+        if (length != window.length || (window.epoch >= 0 && epoch != window.epoch))
+          fault($sformatf("%s: epoch %0d and N %0d, the window has epoch %0d and N %0d",
+                          tag, epoch, length, window.epoch, window.length));
+        if (window.over_range && !flags[0]) fault($sformatf("%s: overlaps an over-range sample, not flagged", tag));
+        if (window.clip && !flags[1]) fault($sformatf("%s: overlaps a clip, not flagged", tag));
+        if (window.reconfiguration && !flags[2]) fault($sformatf("%s: overlaps a reconfiguration, not flagged", tag));
+      end
+    end
+  endtask
+
+  // Check the drop count against the gaps
+  // Windows completed after the highest received one may already be counted
+  // as dropped, so those widen the accepted range upwards only.
+  task automatic check_drops();
+    longint missing = (highest < 0) ? 0 : highest + 1 - longint'(received.num());
+    longint later = 0;
+    foreach (windows[sequence_number])
+      if (sequence_number > highest) later++;
+    $display("tb_frame_check: %0d sequence numbers missing up to %0d, DROPS reads %0d, %0d windows after it",
+             missing, highest, drops_value, later);
+    if (longint'(drops_value) < missing || longint'(drops_value) > missing + later)
+      fault($sformatf("DROPS reads %0d but %0d sequence numbers up to %0d are missing",
+                      drops_value, missing, highest));
+  endtask
+
+  // Check that every expected frame arrived
+  task automatic check_missing();
+    foreach (expected[sequence_number])
+      if (!received.exists(sequence_number))
+        fault($sformatf("frame %0d expected but not received", sequence_number));
+    $display("tb_frame_check: %0d frames matched the model, %0d received past the expected ones",
+             matched, ignored);
+  endtask
+
+  always @(posedge clk) begin
+    if (!active) begin
+      if (received.num() > 0)
+        $display("tb_frame_check: reset after %0d frames, %0d of them matched the model", received.num(), matched);
+      received.delete();
+      highest = -1;
+      previous = -1;
+      matched = 0;
+      ignored = 0;
+      drops_checked = 0;
+    end else begin
+      if (frame_strobe) check_frame();
+      if (final_segment && drops_valid && !drops_checked) begin
+        check_drops();
+        drops_checked = 1;
+      end
+      if (finish && !final_done) begin
+        check_missing();
+        if (capture != 0) $fclose(capture);
+        final_done <= 1'b1;
+      end
+    end
+  end
+
+  initial begin
+    errors = 0;
+    final_done = 0;
+    highest = -1;
+    previous = -1;
+  end
+
+endmodule

@@ -1,0 +1,82 @@
+// Frame latency report
+
+module tb_latency #(
+  parameter int TONES = 64,
+  parameter int BEATS = 3 + 9 * TONES / 16
+) (
+  input  logic       clk,
+  input  logic       active,
+  input  logic       final_segment,
+  input  logic       frame_strobe,
+  input  int         frame_cycle,
+  input  logic [7:0] frame_bytes[16 * BEATS],
+  input  logic       finish,
+  output logic       final_done,
+  output int         errors
+);
+  import tb_pkg::*;
+
+  window_t windows[longint];
+  longint  limit;
+  longint  worst_demodulator;
+  longint  worst_generator;
+  longint  worst_demodulator_sequence;
+  longint  worst_generator_sequence;
+  int      measured;
+
+  // Load windows and the limit
+  initial begin
+    automatic string dir = case_dir();
+    void'(load_windows({dir, "/windows.txt"}, windows));
+    limit = plusarg_int("latency_limit", json_int(case_json(), "latency_limit", -1));
+    if (limit >= 0) $display("tb_latency: limit %0d cycles from the demodulators' window end", limit);
+  end
+
+  // Measure a frame from both window ends
+  task automatic measure();
+    longint sequence_number = 0;
+    longint from_demodulator;
+    longint from_generator;
+    for (int i = 3; i >= 0; i--) sequence_number = (sequence_number << 8) | longint'(frame_bytes[i]);
+    if (!windows.exists(sequence_number)) return;
+    from_demodulator = longint'(frame_cycle) - 2 * windows[sequence_number].finish;
+    from_generator = longint'(frame_cycle) - 2 * (windows[sequence_number].start + windows[sequence_number].length);
+    measured++;
+    if (from_demodulator > worst_demodulator) begin
+      worst_demodulator = from_demodulator;
+      worst_demodulator_sequence = sequence_number;
+    end
+    if (from_generator > worst_generator) begin
+      worst_generator = from_generator;
+      worst_generator_sequence = sequence_number;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (active && final_segment && frame_strobe) measure();
+    if (finish && !final_done) begin
+      if (measured > 0) begin
+        $display("tb_latency: %0d frames, worst last beat %0d cycles after the demodulators' window end (frame %0d)",
+                 measured, worst_demodulator, worst_demodulator_sequence);
+        $display("tb_latency: worst last beat %0d cycles after the generator's window end (frame %0d)",
+                 worst_generator, worst_generator_sequence);
+      end
+      if (limit >= 0 && measured > 0 && worst_demodulator > limit) begin
+        errors++;
+        $display("ERROR tb_latency: worst latency %0d cycles exceeds the limit of %0d", worst_demodulator, limit);
+      end
+      final_done <= 1'b1;
+    end
+  end
+
+  initial begin
+    errors = 0;
+    final_done = 0;
+    measured = 0;
+    worst_demodulator = -(64'sd1 << 62);
+    worst_generator = -(64'sd1 << 62);
+    worst_demodulator_sequence = -1;
+    worst_generator_sequence = -1;
+  end
+
+endmodule

@@ -1,0 +1,331 @@
+// Top-level testbench
+
+`ifndef TBX_TONES
+`define TBX_TONES 64
+`endif
+
+module tb_top;
+  import tb_pkg::*;
+
+  localparam int TONES = `TBX_TONES;
+  localparam int BEATS = 3 + 9 * TONES / 16;
+  localparam int WATCHDOG = 100000;
+  localparam int PROGRESS = 10000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic [15:0]  paddr;
+  logic [31:0]  pwdata;
+  logic [3:0]   pstrb;
+  logic [2:0]   pprot;
+  logic [31:0]  prdata;
+  logic         pready;
+  logic         pslverr;
+  logic [127:0] dac_data;
+  logic [127:0] adc_data;
+  logic [3:0]   adc_ovr;
+  logic [127:0] axis_tdata;
+  logic [15:0]  axis_tkeep;
+  logic         axis_tlast;
+  logic         axis_tvalid;
+  logic         axis_tready;
+  logic         pps = 1'b0;
+
+  // Cycle numbering
+  // The counting flops mirror the block's two-flop reset synchronizer, so
+  // cycle 0 is the first cycle with the internal reset released.
+  logic [1:0] high_samples = 2'd0;
+  logic       active = 1'b0;
+  int         cycle;
+  int         next_cycle;
+  logic       reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_samples <= 2'd0;
+      active <= 1'b0;
+      cycle <= 0;
+    end else if (!active) begin
+      if (high_samples == 2'd1) begin
+        active <= 1'b1;
+        cycle <= 0;
+      end
+      high_samples <= high_samples + 2'd1;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  assign next_cycle = (active === 1'b1) ? cycle + 1 : (rst_n === 1'b1 && high_samples === 2'd1) ? 0 : -1;
+
+  // Run settings
+  string  name;
+  string  case_text;
+  int     run_length;
+  longint reset_cycle;
+  longint reset_length;
+  logic   final_segment = 1'b0;
+
+  initial begin
+    automatic string dir = case_dir();
+    string line;
+    int    fd;
+    int    lines;
+    longint tones;
+
+    lines = 0;
+    name = case_name();
+    case_text = case_json();
+
+    // Check the build size
+    tones = plusarg_int("tones", json_int(case_text, "tones", longint'(TONES)));
+    if (tones != longint'(TONES)) $fatal(1, "tb_top: the case needs %0d tones, the build has %0d", tones, TONES);
+
+    // Take the run length from the ready pattern
+    fd = $fopen({dir, "/ready.txt"}, "r");
+    if (fd != 0) begin
+      while ($fgets(line, fd) > 0) if (!blank_line(line)) lines++;
+      $fclose(fd);
+    end
+    run_length = int'(plusarg_int("cycles", lines > 0 ? longint'(lines) : json_int(case_text, "cycles", 0)));
+    if (run_length <= 0) $fatal(1, "tb_top: no run length, ready.txt is missing and +cycles is not given");
+
+    // Find a reset pulse in mid-traffic
+    reset_cycle = json_int(case_text, "reset_cycle", -1);
+    reset_length = json_int(case_text, "reset_length", 4);
+    fd = $fopen({dir, "/reset.txt"}, "r");
+    if (fd != 0) begin
+      string words[$];
+      while ($fgets(line, fd) > 0) begin
+        if (blank_line(line)) continue;
+        split_words(line, words);
+        reset_cycle = parse_int(words[0]);
+        if (words.size() > 1) reset_length = parse_int(words[1]);
+        break;
+      end
+      $fclose(fd);
+    end
+    reset_cycle = plusarg_int("reset_cycle", reset_cycle);
+    reset_length = plusarg_int("reset_length", reset_length);
+    if (reset_cycle >= longint'(run_length)) $fatal(1, "tb_top: reset in cycle %0d is past the run length", reset_cycle);
+    if (reset_length < 1) reset_length = 1;
+
+    $display("tb_top: case %s, %0d tones, %0d cycles", name, TONES, run_length);
+    if (reset_cycle >= 0)
+      $display("tb_top: reset pulse of %0d cycles in cycle %0d, then the case runs again", reset_length, reset_cycle);
+  end
+
+  // Drive reset
+  // rst_n starts high and falls before the first clock edge, so the block's
+  // asynchronous reset sees an edge even from a random two-state start. After
+  // that it moves on the falling clock edge, clear of the sampling edge.
+  initial begin
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    if (reset_cycle >= 0) begin
+      wait (active && longint'(cycle) == reset_cycle);
+      @(negedge clk);
+      $display("tb_top: reset asserted in cycle %0d", cycle);
+      rst_n = 1'b0;
+      repeat (int'(reset_length)) @(negedge clk);
+      rst_n = 1'b1;
+    end
+    final_segment = 1'b1;
+  end
+
+  // Check the reset state from the first rising edge in reset
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    else if (active) reset_seen <= 1'b0;
+  end
+
+  // DUT
+  tbx_top #(
+    .CFG(TONES == 1024 ? tbx_pkg::CFG_PRODUCT : tbx_pkg::CFG_SMALL)
+  ) dut (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .pstrb       (pstrb),
+    .pprot       (pprot),
+    .prdata      (prdata),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .dac_data    (dac_data),
+    .adc_data    (adc_data),
+    .adc_ovr     (adc_ovr),
+    .axis_tdata  (axis_tdata),
+    .axis_tkeep  (axis_tkeep),
+    .axis_tlast  (axis_tlast),
+    .axis_tvalid (axis_tvalid),
+    .axis_tready (axis_tready),
+    .pps         (pps)
+  );
+
+  // Testbench pieces
+  logic       apb_done;
+  logic       drops_valid;
+  logic [31:0] drops_value;
+  int         apb_errors;
+  int         apb_transfers;
+  logic       frame_strobe;
+  int         frame_cycle;
+  logic [7:0] frame_bytes[16 * BEATS];
+  int         sink_errors;
+  int         sink_frames;
+  longint     sink_beats;
+  logic       finish = 1'b0;
+  logic       check_done;
+  logic       latency_done;
+  int         check_errors;
+  int         latency_errors;
+  int         reset_errors = 0;
+
+  tb_apb #(.TONES(TONES)) apb (
+    .clk           (clk),
+    .active        (active),
+    .cycle         (cycle),
+    .next_cycle    (next_cycle),
+    .run_length    (run_length),
+    .final_segment (final_segment),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .pstrb         (pstrb),
+    .pprot         (pprot),
+    .prdata        (prdata),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .done          (apb_done),
+    .drops_valid   (drops_valid),
+    .drops_value   (drops_value),
+    .errors        (apb_errors),
+    .transfers     (apb_transfers)
+  );
+
+  tb_converter converter (
+    .clk      (clk),
+    .active   (active),
+    .cycle    (cycle),
+    .dac_data (dac_data),
+    .adc_data (adc_data),
+    .adc_ovr  (adc_ovr)
+  );
+
+  tb_axis_sink #(.TONES(TONES)) sink (
+    .clk          (clk),
+    .active       (active),
+    .cycle        (cycle),
+    .next_cycle   (next_cycle),
+    .axis_tdata   (axis_tdata),
+    .axis_tkeep   (axis_tkeep),
+    .axis_tlast   (axis_tlast),
+    .axis_tvalid  (axis_tvalid),
+    .axis_tready  (axis_tready),
+    .frame_strobe (frame_strobe),
+    .frame_cycle  (frame_cycle),
+    .frame_bytes  (frame_bytes),
+    .errors       (sink_errors),
+    .frames       (sink_frames),
+    .beats        (sink_beats)
+  );
+
+  tb_frame_check #(.TONES(TONES)) frame_check (
+    .clk           (clk),
+    .active        (active),
+    .final_segment (final_segment),
+    .frame_strobe  (frame_strobe),
+    .frame_cycle   (frame_cycle),
+    .frame_bytes   (frame_bytes),
+    .drops_valid   (drops_valid),
+    .drops_value   (drops_value),
+    .finish        (finish),
+    .final_done    (check_done),
+    .errors        (check_errors)
+  );
+
+  tb_latency #(.TONES(TONES)) latency (
+    .clk           (clk),
+    .active        (active),
+    .final_segment (final_segment),
+    .frame_strobe  (frame_strobe),
+    .frame_cycle   (frame_cycle),
+    .frame_bytes   (frame_bytes),
+    .finish        (finish),
+    .final_done    (latency_done),
+    .errors        (latency_errors)
+  );
+
+  tb_cover cover_points (
+    .clk          (clk),
+    .active       (active),
+    .psel         (psel),
+    .penable      (penable),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .adc_ovr      (adc_ovr),
+    .axis_tvalid  (axis_tvalid),
+    .axis_tready  (axis_tready),
+    .axis_tlast   (axis_tlast),
+    .frame_strobe (frame_strobe),
+    .frame_flags  (frame_bytes[20])
+  );
+
+  // Check the ports held in reset
+  // The check starts at the first rising edge after rst_n falls, so a block
+  // whose internal reset acts on that edge is accepted.
+  always @(negedge clk) begin
+    if (reset_seen && !active) begin
+      if (axis_tvalid !== 1'b0 || pready !== 1'b0 || dac_data !== '0) begin
+        reset_errors++;
+        $display("ERROR tb_top: in reset, tvalid %b, pready %b, dac_data 0x%032h", axis_tvalid, pready, dac_data);
+      end
+    end
+  end
+
+  // Count every fault
+  function automatic int total_errors();
+    return apb_errors + sink_errors + check_errors + latency_errors + reset_errors;
+  endfunction
+
+  // Report progress and guard the run
+  always @(posedge clk) begin
+    if (active && cycle > 0 && cycle % PROGRESS == 0)
+      $display("tb_top: cycle %0d, %0d transfers, %0d frames, %0d faults",
+               cycle, apb_transfers, sink_frames, total_errors());
+    if (active && cycle > run_length + WATCHDOG)
+      $fatal(1, "tb_top: watchdog, cycle %0d is %0d past the run length", cycle, WATCHDOG);
+    if (total_errors() >= 20)
+      $fatal(1, "tb_top: %0d faults in case %s, stopping", total_errors(), name);
+  end
+
+  // End the run
+  initial begin
+    wait (final_segment && apb_done);
+    @(posedge clk);
+    finish = 1'b1;
+    wait (check_done && latency_done);
+    @(posedge clk);
+    $display("tb_top: %0d cycles, %0d transfers, %0d frames, %0d beats", cycle, apb_transfers, sink_frames, sink_beats);
+    if (total_errors() != 0)
+      $fatal(1, "tb_top: %0d faults in case %s (APB %0d, stream %0d, frames %0d, latency %0d, reset %0d)",
+             total_errors(), name, apb_errors, sink_errors, check_errors, latency_errors, reset_errors);
+    $display("PASS tb_top %s", name);
+    $finish;
+  end
+
+endmodule
