@@ -58,6 +58,8 @@ For each channel c and generator index g, the sum S_c[g] adds the lane values of
 
 X_c[g] is clipped when either part saturates. One csum clip event is counted for every generator index at which any channel is clipped.
 
+Change the headroom shift while the engine is idle. A write while windows run takes effect within a few channel samples, but the index at which it applies is not specified and the windows that it touches are not flagged.
+
 Synthesis bank
 --------------
 
@@ -110,6 +112,8 @@ where sum8(m) is the sum of the 8 selected samples of channel sample m and k is 
 I/Q correction: when enabled, x2 = (re(x1), sat16(rnd(im(x1) x G + re(x1) x P, 14))) with gain G and phase P (16-bit signed, G = 16384 is unity). When disabled, x2 = x1.
 
 Over-range count: one event is counted for each cycle in which any of the four samples is over range.
+
+As with the headroom, change the front-end settings while the engine is idle if you need exact results. A write while windows run takes effect at the next channel sample of the front end, which the specification does not tie to an index, and the windows that it touches are not flagged.
 
 Analysis bank
 -------------
