@@ -15,7 +15,7 @@ from tbx_model.fixed import rnd, sat
 from tbx_model.model import frame_bytes, window_flags
 from tbx_model.period import joint_period, legal_length
 
-CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "cases")
+CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))), "tests", "cases")
 
 
 def loopback_case(length, windows, tones=64, seed=1, extra=()):
