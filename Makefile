@@ -5,6 +5,9 @@ BUILD := build
 PYTHON ?= python3
 
 include tools/tools.mk
+-include tools/flow.mk
+-include dv/coverage.mk
+-include dv/formal/formal.mk
 
 RTL_F := rtl/tbx.f
 SMALL_F := rtl/tbx_small.f
