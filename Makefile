@@ -17,7 +17,8 @@ TB_F := dv/tb/files.f
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
-TOP_CASES := $(filter-out noise_floor%,$(CASES))
+PRODUCT_CASES := $(filter noise_floor %_1024,$(CASES))
+TOP_CASES := $(filter-out $(PRODUCT_CASES),$(CASES))
 
 # Assertions sample the synchronized reset in disable iff, which Verilator reports as a
 # reset net used synchronously; no logic uses it that way.
@@ -59,7 +60,8 @@ elab-small:
 
 # Self-checking tests
 test:
-	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt model-test $(addprefix unit-,$(UNITS)) $(addprefix case-,$(TOP_CASES))
+	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt model-test $(addprefix unit-,$(UNITS)) \
+	  $(addprefix case-,$(TOP_CASES)) $(addprefix product-case-,$(filter-out noise_floor,$(PRODUCT_CASES))) noise-floor
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
@@ -84,11 +86,13 @@ build-case-%:
 mutants:
 	$(PYTHON) scripts/run_mutants.py
 
+product-case-%:
+	@mkdir -p $(BUILD)/cases/$*
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json --out $(BUILD)/cases/$*
+	$(SIM_RUN) +define+TBX_TONES=1024 -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(BUILD)/cases/$*
+
 # Noise floor at 1,024 tones, scored against the float64 chain
-noise-floor:
-	@mkdir -p $(BUILD)/cases/noise_floor
-	$(PYTHON) dv/model/gen_case.py dv/tests/cases/noise_floor.json --out $(BUILD)/cases/noise_floor
-	$(SIM_RUN) +define+TBX_TONES=1024 -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(BUILD)/cases/noise_floor
+noise-floor: product-case-noise_floor
 	$(PYTHON) dv/model/noise_floor.py --case dv/tests/cases/noise_floor.json --frames $(BUILD)/cases/noise_floor/received.txt
 
 clean:
