@@ -265,4 +265,22 @@ module tbx_top
   logic pps_unused;
   assign pps_unused = pps;
 
+`ifndef SYNTHESIS
+  // Keep every beat full
+  a_tkeep_full :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) axis_tvalid |-> (axis_tkeep == '1))
+  else $error("tbx_top: partial beat");
+
+  // Hold the outputs quiet in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_sync_n |-> (!axis_tvalid && !pready))
+  else $error("tbx_top: output active in reset");
+
+  // Answer every APB access with known signals
+  a_apb_known :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+                   (psel && penable) |-> !$isunknown({pready, pslverr}))
+  else $error("tbx_top: unknown APB response");
+`endif
+
 endmodule
