@@ -102,13 +102,19 @@ Reset clears every register, counter, pointer and state machine. The datapath re
 APB behaviour
 -------------
 
-Registers answer in the first access cycle, with no wait state. Table accesses wait as described below. ``pslverr`` is given with ``pready`` when a request is rejected. A rejected write changes nothing but its error bit. Reads of unmapped addresses return zero with ``pslverr``. Every register is 32 bits and must be accessed at a word address.
+Registers answer in the first access cycle, with no wait state. Table accesses wait as described below. ``pslverr`` is given with ``pready`` when a request is rejected. A rejected write changes nothing but its error bit. Reads of unmapped addresses return zero with ``pslverr``. Every register is 32 bits and must be accessed at a word address. Bits that a register does not define are ignored on a write and read as zero. The value checks below look at the whole written word.
+
+When a request meets more than one rule, the first row of the table below that applies gives the error bit. A write of ``ERROR`` clears the bits written as one and sets none. ``CONTROL`` written with neither bit, and STOP while the engine is idle or stopping, are accepted and do nothing.
 
 .. list-table:: Rejected requests
    :header-rows: 1
 
    * - Request
      - Error bit
+   * - unmapped address, write to a read-only register, or ``pstrb`` not all ones on a write
+     - ``ADDRESS``
+   * - ``CONTROL`` with START and STOP together, or ``COMMIT`` with neither bit
+     - ``VALUE_REJECTED``
    * - ``N_NEXT`` written with a value below 1,024, above 65,535, or odd
      - ``N_ILLEGAL``
    * - ``COMMIT`` while a change is pending
@@ -121,10 +127,6 @@ Registers answer in the first access cycle, with no wait state. Table accesses w
      - ``DELAY_REJECTED``
    * - ``FE_CONTROL`` written with input select 3
      - ``VALUE_REJECTED``
-   * - ``CONTROL`` with START and STOP together, or ``COMMIT`` with neither bit
-     - ``VALUE_REJECTED``
-   * - unmapped address, write to a read-only register, or ``pstrb`` not all ones on a write
-     - ``ADDRESS``
 
 Register map
 ------------
@@ -181,7 +183,7 @@ Register map
      - ``COMMIT``
      - WO
      - 0
-     - [0] SWAP, [1] NEW_N
+     - [0] SWAP, [1] NEW_N; reads as zero
    * - 0x024
      - ``EPOCH``
      - RO
@@ -290,14 +292,16 @@ Entry k of bank b sits at 0x8000 + 0x2000 b + 8k, for k below the tone count. Ot
    * - 1
      - [2:0] amplitude shift a, [4] enable
 
-The entry is one RAM word, so you write it as a pair. A write of word 0 is held in a register and completes at once. A write of word 1 writes the whole entry with the word 0 last written, and waits for the RAM. A read of either word reads the RAM and waits for it.
+The entry is one RAM word, so you write it as a pair. A write of word 0 is held in a register and completes at once. A write of word 1 writes the whole entry with the word 0 last written, and waits for the RAM. A read of either word reads the RAM and waits for it. A word 1 write completes in the first cycle in which its bank is free, and a read completes two cycles after it. Word 1 reads as zero outside its two fields. The rules for table writes below apply to both words, so a rejected word 0 write leaves the held word unchanged.
 
-You write the shadow bank, which is the bank that ``STATUS`` does not name as active, and you can read both. The staging pass has priority on the bank it reads. A table access to that bank waits until the pass ends, which takes at most T + 48 cycles. The clear pass after reset holds every table access for T cycles.
+You write the shadow bank, which is the bank that ``STATUS`` does not name as active, and you can read both. The staging pass has priority on the bank it reads. The pass holds that bank while it reads it, from the commit to cycle t_s + T - 1 (the datapath chapter defines t_s), and a table access to that bank waits until then, which takes at most T + 48 cycles. The clear pass after reset holds every table access for T cycles, so the first table access can complete in cycle T.
 
 Changes
 -------
 
-``N_NEXT`` is checked when written. A legal value is from 1,024 to 65,535 and a multiple of the joint period, which is 2. A write of ``COMMIT`` selects what lands: SWAP makes the shadow bank active, and NEW_N copies ``N_NEXT`` into ``N_PENDING``. The commit starts the staging pass at once. It reads every entry of the bank that will be active, reduces each word modulo the pending N and loads the lanes. A change is pending from the commit until it lands, and ``STATUS`` shows it. A later write of ``N_NEXT`` does not affect a pending change. The datapath chapter gives the cycle at which staging completes and the window start at which the change lands.
+``N_NEXT`` is checked when written. A legal value is from 1,024 to 65,535 and a multiple of the joint period, which is 2. A write of ``COMMIT`` selects what lands: SWAP makes the shadow bank active, and NEW_N copies ``N_NEXT`` into ``N_PENDING``. The commit starts the staging pass at once. It reads every entry of the bank that will be active, reduces each word modulo the pending N and loads the lanes. A commit with SWAP alone sets ``N_PENDING`` to ``N_ACTIVE``. A change is pending from the commit until it lands, and ``STATUS`` shows it. ``STATUS`` shows staging busy from the commit until the staging pass completes. A later write of ``N_NEXT`` does not affect a pending change. The datapath chapter gives the cycle at which staging completes and the window start at which the change lands. ``EPOCH``, ``N_ACTIVE``, the active bank and the pending bits of ``STATUS`` all take their new values in the first cycle of the channel sample of the landing start. ``EPOCH`` and ``N_ACTIVE`` change the same way at a start from idle or a restart.
+
+A read of ``COUNT_LO`` returns C of the cycle in which it completes. ``STATUS`` shows a start as allowed exactly when ``CONTROL.START`` would be accepted in that cycle.
 
 Requests that meet
 ------------------
@@ -327,6 +331,10 @@ Requests that meet
      - rejected
    * - counter clear and event in one cycle
      - the counter reads 1
+   * - start and stop decided at the same index, the start first
+     - the new window runs and ends at its first boundary
+   * - stop before the first start after reset has reached index 64
+     - the first window runs and ends at its first boundary
 
 AXI4-Stream output
 ------------------

@@ -1,0 +1,12 @@
+rtl/tbx_pkg.sv
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeram_256x128.sv
+dv/macros/fakeram_32x46.sv
+rtl/tbx_ram_sp.sv
+rtl/tbx_stage.sv
+rtl/tbx_regs.sv
+rtl/tbx_time.sv
+dv/unit/regs/tb_regs_env.sv
+dv/unit/regs/tb_regs.sv

@@ -1,0 +1,1231 @@
+// Register and time base test environment
+
+`timescale 1ns / 1ps
+
+module tb_regs_env
+  import tbx_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_SMALL,
+    parameter logic [31:0] SEED = 32'h1
+) (
+    input  logic clk,
+    output logic done
+);
+
+  // Checks widen int operands to longint throughout, which is intended.
+  /* verilator lint_off WIDTHEXPAND */
+
+  localparam int unsigned TONES = CFG.tones;
+  localparam realtime DRIVE_SKEW = 0.2ns;
+  localparam longint LANES_LEAD = 4;
+  localparam longint PIPE_TAIL = 40;
+  localparam longint FIRST_START = 64;
+  localparam int unsigned STAGING_CASES = (TONES > 64) ? 2 : 4;
+
+  // Register map as the interface chapter gives it
+  localparam logic [15:0] ID = 16'h000;
+  localparam logic [15:0] CONFIG = 16'h004;
+  localparam logic [15:0] CONTROL = 16'h008;
+  localparam logic [15:0] STATUS = 16'h00C;
+  localparam logic [15:0] ERROR = 16'h010;
+  localparam logic [15:0] N_NEXT = 16'h014;
+  localparam logic [15:0] N_ACTIVE = 16'h018;
+  localparam logic [15:0] N_PENDING = 16'h01C;
+  localparam logic [15:0] COMMIT = 16'h020;
+  localparam logic [15:0] EPOCH = 16'h024;
+  localparam logic [15:0] DELAY = 16'h028;
+  localparam logic [15:0] HEADROOM = 16'h02C;
+  localparam logic [15:0] FE_CONTROL = 16'h030;
+  localparam logic [15:0] IQ_GAIN = 16'h034;
+  localparam logic [15:0] IQ_PHASE = 16'h038;
+  localparam logic [15:0] DC_RE = 16'h03C;
+  localparam logic [15:0] DC_IM = 16'h040;
+  localparam logic [15:0] COUNT_LO = 16'h044;
+  localparam logic [15:0] COUNT_HI = 16'h048;
+  localparam logic [15:0] COUNTER_BASE = 16'h080;
+  localparam logic [15:0] TABLE_BASE = 16'h8000;
+  localparam int unsigned COUNTERS = 7;
+
+  localparam int unsigned E_N_ILLEGAL = 0;
+  localparam int unsigned E_COMMIT = 1;
+  localparam int unsigned E_START = 2;
+  localparam int unsigned E_TABLE = 3;
+  localparam int unsigned E_DELAY = 4;
+  localparam int unsigned E_VALUE = 5;
+  localparam int unsigned E_ADDRESS = 6;
+
+  localparam logic [31:0] START = 32'h1;
+  localparam logic [31:0] STOP = 32'h2;
+  localparam logic [31:0] SWAP = 32'h1;
+  localparam logic [31:0] NEW_N = 32'h2;
+
+  // One marker seen or expected at a generator index
+  typedef struct {
+    longint g;
+    bit     start;
+    bit     finish;
+    bit     abort_win;
+    bit     land;
+    bit     first;
+    longint epoch;
+    int     n;
+  } mark_t;
+
+  // One staging write seen at the lanes
+  typedef struct {
+    longint cycle;
+    int     tone;
+    int     wq;
+    int     wr;
+    int     offset;
+    int     amp;
+    bit     enable;
+  } write_t;
+
+  // One table entry
+  typedef struct {
+    int w;
+    int offset;
+    int amp;
+    bit enable;
+  } entry_t;
+
+  string                          name;
+  logic                           rst_n;
+  longint                         cyc;
+  apb_req_t                       apb_req;
+  apb_rsp_t                       apb_rsp;
+  time_req_t                      time_req;
+  time_rsp_t                      time_rsp;
+  stage_wr_t                      stage_wr;
+  tone_cfg_t                      tone_cfg;
+  logic       [HEADROOM_BITS-1:0] headroom;
+  fe_cfg_t                        fe_cfg;
+  fe_status_t                     fe_status;
+  events_t                        events;
+  tick_t                          tick;
+  gen_ctl_t                       gen_ctl;
+  desc_push_t                     desc_push;
+
+  // Monitor records
+  mark_t                          seen         [    $];
+  mark_t                          want         [    $];
+  write_t                         writes       [    $];
+  longint                         ready_rise   [    $];
+  longint                         landed_at    [    $];
+  longint                         delay_writes [    $];
+  bit                             ready_before;
+  bit                             push_due;
+  longint                         push_index;
+  bit                             run_before;
+  longint                         epoch_seen;
+  longint                         count_jump;
+
+  // Lane stand-in: staged and active parameters of every tone
+  write_t                         staged       [TONES];
+  write_t                         active       [TONES];
+
+  // Test model
+  entry_t                         table_model  [    2] [TONES];
+  longint                         epoch_model;
+  int                             delay_model;
+
+  tbx_regs #(
+      .CFG  (CFG),
+      .req_t(apb_req_t),
+      .rsp_t(apb_rsp_t)
+  ) u_regs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .apb_req  (apb_req),
+      .apb_rsp  (apb_rsp),
+      .time_req (time_req),
+      .time_rsp (time_rsp),
+      .stage_wr (stage_wr),
+      .tone_cfg (tone_cfg),
+      .headroom (headroom),
+      .fe_cfg   (fe_cfg),
+      .fe_status(fe_status),
+      .events   (events)
+  );
+
+  tbx_time #(
+      .CFG  (CFG),
+      .req_t(time_req_t),
+      .rsp_t(time_rsp_t)
+  ) u_time (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (time_req),
+      .rsp      (time_rsp),
+      .tick     (tick),
+      .gen_ctl  (gen_ctl),
+      .desc_push(desc_push)
+  );
+
+  // Count cycles from the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc <= 0;
+    end else begin
+      cyc <= cyc + 1;
+    end
+  end
+
+  // Check
+  function automatic void check(input bit ok, input string what);
+    if (!ok) begin
+      $fatal(1, "tb_regs %s: cycle %0d: %s", name, cyc, what);
+    end
+  endfunction
+
+  function automatic void check_value(input string what, input longint got, input longint expected);
+    if (got != expected) begin
+      $fatal(1, "tb_regs %s: cycle %0d: %s is 0x%0h, expected 0x%0h", name, cyc, what, got,
+             expected);
+    end
+  endfunction
+
+  // Watch the time base, the markers, the descriptors and the staging writes
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      check_value("count", longint'(tick.count), 4 * cyc + count_jump);
+      check_value("count response", longint'(time_rsp.count), 4 * cyc + count_jump);
+      check(tick.cs_first === (cyc % 2 == 0), "channel-sample phase");
+      check(tick.parity === 1'((cyc / 2) % 2), "parity");
+
+      if (desc_push.push) begin
+        check(push_due, "descriptor without a window start");
+        check_value("descriptor timestamp", longint'(desc_push.desc.timestamp), 8 * push_index);
+        check_value("descriptor sweep", longint'(desc_push.desc.sweep), 0);
+        seen[seen.size()-1].epoch = longint'(desc_push.desc.epoch);
+        seen[seen.size()-1].n     = int'(desc_push.desc.n);
+        seen[seen.size()-1].first = desc_push.desc.first;
+        check_value("epoch register at a start", longint'(time_rsp.epoch),
+                    longint'(desc_push.desc.epoch));
+        check_value("N_ACTIVE at a start", longint'(time_rsp.n_active), longint'(desc_push.desc.n));
+        check_value("epoch step", longint'(desc_push.desc.epoch),
+                    epoch_seen + (desc_push.desc.first ? 1 : 0));
+        epoch_seen = longint'(desc_push.desc.epoch);
+      end else begin
+        check(!push_due, "window start without a descriptor");
+      end
+      push_due = 1'b0;
+
+      if (tick.cs_first) begin
+        if (gen_ctl.win_start) begin
+          check(gen_ctl.run, "run at a window start");
+        end else if (gen_ctl.marker.finish) begin
+          check(!gen_ctl.run, "run after a stop");
+        end else begin
+          check(gen_ctl.run == run_before, "run changed without a marker");
+        end
+        run_before = gen_ctl.run;
+        check(gen_ctl.marker.start == gen_ctl.win_start, "start marker");
+        check(!gen_ctl.marker.clip, "clip marker");
+        if (gen_ctl.win_start || gen_ctl.marker.finish || gen_ctl.marker.abort_win) begin
+          mark_t mark;
+          mark.g         = cyc / 2;
+          mark.start     = gen_ctl.win_start;
+          mark.finish    = gen_ctl.marker.finish;
+          mark.abort_win = gen_ctl.marker.abort_win;
+          mark.land      = gen_ctl.land;
+          mark.first     = 1'b0;
+          mark.epoch     = 0;
+          mark.n         = 0;
+          seen.push_back(mark);
+          push_due   = gen_ctl.win_start;
+          push_index = cyc / 2;
+        end
+        if (gen_ctl.land) begin
+          for (int tone = 0; tone < TONES; tone++) begin
+            active[tone] = staged[tone];
+          end
+        end
+      end
+
+      if (stage_wr.valid) begin
+        write_t item;
+        item.cycle  = cyc;
+        item.tone   = int'(stage_wr.tone);
+        item.wq     = int'(stage_wr.wq);
+        item.wr     = int'(stage_wr.wr);
+        item.offset = int'(stage_wr.offset);
+        item.amp    = int'(stage_wr.amp);
+        item.enable = stage_wr.enable;
+        writes.push_back(item);
+        check(item.tone < TONES, "staging tone index");
+        staged[item.tone] = item;
+      end
+
+      if (time_req.change_ready && !ready_before) begin
+        ready_rise.push_back(cyc);
+      end
+      ready_before = time_req.change_ready;
+
+      if (time_rsp.landed) begin
+        landed_at.push_back(cyc);
+      end
+
+      if (tone_cfg.delay_wr) begin
+        delay_writes.push_back(cyc);
+        check_value("delay at its write pulse", longint'(tone_cfg.delay), delay_model);
+      end
+    end else begin
+      ready_before = 1'b0;
+      push_due     = 1'b0;
+      run_before   = 1'b0;
+    end
+  end
+
+  // Expected split of a table word
+  function automatic int split_q(input int w, input int n);
+    longint reduced;
+    reduced = longint'(w) % longint'(n);
+    return int'((reduced * 65536) / longint'(n));
+  endfunction
+
+  function automatic int split_r(input int w, input int n);
+    longint reduced;
+    reduced = longint'(w) % longint'(n);
+    return int'((reduced * 65536) % longint'(n));
+  endfunction
+
+  // Expected markers
+  function automatic void expect_mark(input longint g, input bit start, input bit finish,
+                                      input bit abort_win, input bit land, input bit first,
+                                      input int n);
+    mark_t mark;
+    mark.g         = g;
+    mark.start     = start;
+    mark.finish    = finish;
+    mark.abort_win = abort_win;
+    mark.land      = land;
+    mark.first     = first;
+    if (first) begin
+      epoch_model++;
+    end
+    mark.epoch = start ? epoch_model : 0;
+    mark.n     = start ? n : 0;
+    want.push_back(mark);
+  endfunction
+
+  function automatic void check_marks(input string step);
+    if (seen.size() != want.size()) begin
+      foreach (seen[index]) begin
+        $display("tb_regs %s: seen g=%0d s=%0d f=%0d a=%0d l=%0d", name, seen[index].g,
+                 seen[index].start, seen[index].finish, seen[index].abort_win, seen[index].land);
+      end
+      foreach (want[index]) begin
+        $display("tb_regs %s: want g=%0d s=%0d f=%0d a=%0d l=%0d", name, want[index].g,
+                 want[index].start, want[index].finish, want[index].abort_win, want[index].land);
+      end
+      $fatal(1, "tb_regs %s: %s: %0d markers seen, %0d expected", name, step, seen.size(),
+             want.size());
+    end
+    foreach (want[index]) begin
+      check(
+          seen[index].g == want[index].g && seen[index].start == want[index].start
+            && seen[index].finish == want[index].finish
+            && seen[index].abort_win == want[index].abort_win
+            && seen[index].land == want[index].land,
+          $sformatf(
+          "%s: marker %0d at index %0d (expected %0d, s%0d f%0d a%0d l%0d)",
+          step,
+          index,
+          seen[index].g,
+          want[index].g,
+          want[index].start,
+          want[index].finish,
+          want[index].abort_win,
+          want[index].land
+          ));
+      if (want[index].start) begin
+        check(seen[index].first == want[index].first, $sformatf(
+              "%s: first-of-epoch at %0d", step, want[index].g));
+        check_value($sformatf("%s: epoch at %0d", step, want[index].g), seen[index].epoch,
+                    want[index].epoch);
+        check_value($sformatf("%s: N at %0d", step, want[index].g), seen[index].n, want[index].n);
+      end
+    end
+    seen.delete();
+    want.delete();
+  endfunction
+
+  // Drive just after the clock edge so the design samples nothing in the same step
+  task automatic step();
+    @(posedge clk);
+    #(DRIVE_SKEW);
+  endtask
+
+  // APB master
+  task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] rdata, output bit error,
+                     output longint done_cycle);
+    int waits;
+    apb_req_t request;
+    request = '{
+        psel: 1'b1,
+        penable: 1'b0,
+        pwrite: write,
+        paddr: address,
+        pwdata: data,
+        pstrb: write ? strobe : 4'h0,
+        pprot: 3'd0
+    };
+    apb_req = request;
+    step();
+    request.penable = 1'b1;
+    apb_req = request;
+    waits = 0;
+    forever begin
+      @(negedge clk);
+      if (apb_rsp.pready === 1'b1) begin
+        break;
+      end
+      waits++;
+      check(waits < 20000, $sformatf("access to 0x%04h never completed", address));
+      step();
+    end
+    rdata      = apb_rsp.prdata;
+    error      = apb_rsp.pslverr;
+    done_cycle = cyc;
+    step();
+    apb_req = '0;
+  endtask
+
+  task automatic write_ok(input logic [15:0] address, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    apb(1'b1, address, data, 4'hF, rdata, error, done_cycle);
+    check(!error, $sformatf("write of 0x%0h to 0x%04h rejected", data, address));
+  endtask
+
+  task automatic write_at(input longint cycle, input logic [15:0] address, input logic [31:0] data,
+                          output bit error);
+    logic [31:0] rdata;
+    longint done_cycle;
+    goto_cycle(cycle - 1);
+    apb(1'b1, address, data, 4'hF, rdata, error, done_cycle);
+    check_value($sformatf("access cycle of 0x%04h", address), done_cycle, cycle);
+  endtask
+
+  task automatic read(input logic [15:0] address, output logic [31:0] data);
+    bit error;
+    longint done_cycle;
+    apb(1'b0, address, 32'h0, 4'h0, data, error, done_cycle);
+    check(!error, $sformatf("read of 0x%04h rejected", address));
+  endtask
+
+  task automatic read_expect(input logic [15:0] address, input logic [31:0] expected);
+    logic [31:0] data;
+    read(address, data);
+    check_value($sformatf("register 0x%04h", address), longint'(data), longint'(expected));
+  endtask
+
+  // Expect one error bit, then clear it
+  task automatic expect_reject(input bit write, input logic [15:0] address, input logic [31:0] data,
+                               input logic [3:0] strobe, input int unsigned error_bit);
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    apb(write, address, data, strobe, rdata, error, done_cycle);
+    check(error, $sformatf("access to 0x%04h with 0x%0h accepted", address, data));
+    check_value($sformatf("read data of rejected 0x%04h", address), longint'(rdata), 0);
+    read_expect(ERROR, 32'(1) << error_bit);
+    write_ok(ERROR, 32'(1) << error_bit);
+    read_expect(ERROR, 32'h0);
+  endtask
+
+  // Return at the clock edge that begins the given cycle
+  task automatic goto_cycle(input longint cycle);
+    @(negedge clk);
+    check(cyc < cycle, $sformatf("cycle %0d already passed", cycle));
+    while (cyc < cycle - 1) begin
+      @(negedge clk);
+    end
+    step();
+  endtask
+
+  // Wait until the markers of index g are recorded
+  task automatic wait_index(input longint g);
+    while (cyc < 2 * g + 2) begin
+      step();
+    end
+  endtask
+
+  function automatic void forget();
+    seen.delete();
+    want.delete();
+    writes.delete();
+    ready_rise.delete();
+    landed_at.delete();
+    delay_writes.delete();
+    epoch_model = 0;
+    epoch_seen  = 0;
+    count_jump  = 0;
+    delay_model = DELAY_RESET;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int tone = 0; tone < TONES; tone++) begin
+        table_model[bank][tone] = '{w: 0, offset: 0, amp: 0, enable: 1'b0};
+      end
+    end
+  endfunction
+
+  // Reset with an access held across it, which must complete in cycle 0
+  task automatic reset_with_access(input bit write, input logic [15:0] address,
+                                   input logic [31:0] data, output logic [31:0] rdata,
+                                   output bit error);
+    @(negedge clk);
+    rst_n = 1'b0;
+    forget();
+    step();
+    apb_req = '{
+        psel: 1'b1,
+        penable: 1'b0,
+        pwrite: write,
+        paddr: address,
+        pwdata: data,
+        pstrb: write ? 4'hF : 4'h0,
+        pprot: 3'd0
+    };
+    step();
+    apb_req = '{
+        psel: 1'b1,
+        penable: 1'b1,
+        pwrite: write,
+        paddr: address,
+        pwdata: data,
+        pstrb: write ? 4'hF : 4'h0,
+        pprot: 3'd0
+    };
+    for (int wait_cycle = 0; wait_cycle < 3; wait_cycle++) begin
+      @(negedge clk);
+      check(apb_rsp.pready === 1'b0, "pready in reset");
+      step();
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(cyc == 0, "first cycle after reset");
+    check(apb_rsp.pready === 1'b1, "access in the first cycle after reset");
+    rdata = apb_rsp.prdata;
+    error = apb_rsp.pslverr;
+    step();
+    apb_req = '0;
+  endtask
+
+  task automatic reset_plain();
+    logic [31:0] rdata;
+    bit error;
+    reset_with_access(1'b0, ID, 32'h0, rdata, error);
+    check(!error && rdata == 32'h5442_4D58, "ID in the first cycle");
+  endtask
+
+  // Table access
+  function automatic logic [15:0] entry_address(input int bank, input int tone, input int word);
+    return TABLE_BASE + 16'(bank * 16'h2000) + 16'(tone * 8) + 16'(word * 4);
+  endfunction
+
+  task automatic write_entry(input int bank, input int tone, input entry_t entry);
+    write_ok(entry_address(bank, tone, 0), {16'(entry.offset), 16'(entry.w)});
+    write_ok(entry_address(bank, tone, 1), {27'h7FF_FFFF, entry.enable, 1'b1, 3'(entry.amp)});
+    table_model[bank][tone] = entry;
+  endtask
+
+  task automatic check_entry(input int bank, input int tone);
+    entry_t entry;
+    entry = table_model[bank][tone];
+    read_expect(entry_address(bank, tone, 0), {16'(entry.offset), 16'(entry.w)});
+    read_expect(entry_address(bank, tone, 1), {27'h0, entry.enable, 1'b0, 3'(entry.amp)});
+  endtask
+
+  function automatic entry_t random_entry();
+    entry_t entry;
+    entry.w      = int'($urandom_range(0, 65535));
+    entry.offset = int'($urandom_range(0, 65535));
+    entry.amp    = int'($urandom_range(0, 7));
+    entry.enable = 1'($urandom_range(0, 1));
+    return entry;
+  endfunction
+
+  // Pulse one event for one cycle
+  task automatic pulse_event(input int unsigned index);
+    events = events_t'(7'(1) << (COUNTERS - 1 - index));
+    step();
+    events = '0;
+  endtask
+
+  // Staging checks
+  task automatic check_staging(input string step, input longint commit_cycle, input int bank,
+                               input int n);
+    longint stage_start;
+    longint ready_cycle;
+    stage_start = (commit_cycle + 1 > TONES) ? commit_cycle + 1 : TONES;
+    ready_cycle = stage_start + TONES + PIPE_TAIL;
+    while (cyc < ready_cycle + 2) begin
+      @(negedge clk);
+    end
+    check(ready_rise.size() == 1, $sformatf("%s: one rise of change_ready", step));
+    check_value($sformatf("%s: change_ready cycle", step), ready_rise[0], ready_cycle);
+    check(time_req.change_ready, $sformatf("%s: change_ready held", step));
+    check_value($sformatf("%s: staging writes", step), writes.size(), TONES);
+    foreach (writes[index]) begin
+      entry_t entry;
+      entry = table_model[bank][index];
+      check_value($sformatf("%s: tone order", step), writes[index].tone, index);
+      check_value($sformatf("%s: wq of tone %0d (w %0d, N %0d)", step, index, entry.w, n),
+                  writes[index].wq, split_q(entry.w, n));
+      check_value($sformatf("%s: wr of tone %0d (w %0d, N %0d)", step, index, entry.w, n),
+                  writes[index].wr, split_r(entry.w, n));
+      check_value($sformatf("%s: offset of tone %0d", step, index), writes[index].offset,
+                  entry.offset);
+      check_value($sformatf("%s: amplitude of tone %0d", step, index), writes[index].amp,
+                  entry.amp);
+      check_value($sformatf("%s: enable of tone %0d", step, index), writes[index].enable,
+                  entry.enable);
+      check(writes[index].cycle + LANES_LEAD <= ready_cycle, "staging write too late");
+      if (index > 0) begin
+        check_value("staging write spacing", writes[index].cycle - writes[index-1].cycle, 1);
+      end
+    end
+    writes.delete();
+    ready_rise.delete();
+  endtask
+
+  task automatic check_lanes(input string step, input int bank, input int n);
+    for (int tone = 0; tone < TONES; tone++) begin
+      entry_t entry;
+      entry = table_model[bank][tone];
+      check(active[tone].wq == split_q(entry.w, n) && active[tone].wr == split_r(entry.w, n
+            ) && active[tone].offset == entry.offset && active[tone].amp == entry.amp &&
+                active[tone].enable == entry.enable,
+            $sformatf("%s: lane parameters of tone %0d", step, tone));
+    end
+  endtask
+
+  // Register reset values, and the first-cycle access
+  task automatic test_reset_values();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    $display("tb_regs %s: reset values", name);
+    reset_with_access(1'b0, STATUS, 32'h0, rdata, error);
+    check(!error, "STATUS read in cycle 0");
+    check_value("STATUS in cycle 0", longint'(rdata), 32'h24);
+    read_expect(ID, 32'h5442_4D58);
+    read_expect(CONFIG, {8'd8, 8'd16, 16'(TONES)});
+    read_expect(CONTROL, 0);
+    read_expect(ERROR, 0);
+    read_expect(N_NEXT, 65520);
+    read_expect(N_ACTIVE, 65520);
+    read_expect(N_PENDING, 65520);
+    read_expect(COMMIT, 0);
+    read_expect(EPOCH, 0);
+    read_expect(DELAY, 44);
+    read_expect(HEADROOM, 4);
+    read_expect(FE_CONTROL, 0);
+    read_expect(IQ_GAIN, 16384);
+    read_expect(IQ_PHASE, 0);
+    read_expect(DC_RE, fe_status.dc_re);
+    read_expect(DC_IM, fe_status.dc_im);
+    for (int index = 0; index < COUNTERS; index++) begin
+      read_expect(COUNTER_BASE + 16'(4 * index), 0);
+    end
+    apb(1'b0, COUNT_LO, 0, 0, rdata, error, done_cycle);
+    check(!error, "COUNT_LO read");
+    check_value("COUNT_LO", longint'(rdata), 4 * done_cycle);
+    read_expect(COUNT_HI, 0);
+    check(tone_cfg.n_pending == 16'(65520) && tone_cfg.delay == 8'd44 && !tone_cfg.delay_wr,
+          "tone settings after reset");
+    check(headroom == 3'd4, "headroom after reset");
+    check(
+        fe_cfg.input_sel == INPUT_ADC && !fe_cfg.dc_enable && !fe_cfg.dc_freeze
+          && fe_cfg.dc_shift == 0 && !fe_cfg.iq_enable && fe_cfg.iq_gain == 16'sd16384
+          && fe_cfg.iq_phase == 0,
+        "front end settings after reset");
+    check(time_req.delay == 8'd44 && !time_req.change_ready, "sequencer request after reset");
+    goto_cycle(TONES + 2);
+    read_expect(STATUS, 32'h04);
+  endtask
+
+  // Read and write behaviour
+  task automatic test_read_write();
+    $display("tb_regs %s: read and write", name);
+    write_ok(N_NEXT, 1024);
+    read_expect(N_NEXT, 1024);
+    write_ok(N_NEXT, 65534);
+    read_expect(N_NEXT, 65534);
+    read_expect(N_PENDING, 65520);
+
+    delay_model = 28;
+    write_ok(DELAY, 28);
+    read_expect(DELAY, 28);
+    delay_model = 255;
+    write_ok(DELAY, 255);
+    read_expect(DELAY, 255);
+    check_value("delay write pulses", delay_writes.size(), 2);
+    check(time_req.delay == 8'd255, "delay to the sequencer");
+    delay_model = 44;
+    write_ok(DELAY, 44);
+    step();
+    check_value("delay write pulses", delay_writes.size(), 3);
+    delay_writes.delete();
+
+    write_ok(HEADROOM, 32'hFFFF_FFFF);
+    read_expect(HEADROOM, 7);
+    check(headroom == 3'd7, "headroom output");
+    write_ok(HEADROOM, 2);
+    read_expect(HEADROOM, 2);
+    check(headroom == 3'd2, "headroom output");
+
+    write_ok(FE_CONTROL, 32'h0000_1F32);
+    read_expect(FE_CONTROL, 32'h0000_1F32);
+    check(
+        fe_cfg.input_sel == INPUT_SUM && fe_cfg.dc_enable && fe_cfg.dc_freeze
+          && fe_cfg.dc_shift == 4'hF && fe_cfg.iq_enable,
+        "front end fields");
+    write_ok(FE_CONTROL, 32'hFFFF_E0C1);
+    read_expect(FE_CONTROL, 32'h0000_0001);
+    check(fe_cfg.input_sel == INPUT_LOOPBACK && !fe_cfg.dc_enable && !fe_cfg.iq_enable,
+          "front end fields");
+
+    write_ok(IQ_GAIN, 32'hFFFF_8001);
+    read_expect(IQ_GAIN, 32'h0000_8001);
+    check(fe_cfg.iq_gain == -16'sd32767, "gain output");
+    write_ok(IQ_PHASE, 32'h0000_7FFF);
+    read_expect(IQ_PHASE, 32'h0000_7FFF);
+    check(fe_cfg.iq_phase == 16'sd32767, "phase output");
+
+    write_ok(CONTROL, 0);
+    write_ok(CONTROL, STOP);
+    read_expect(STATUS, 32'h04);
+    check_marks("stop while idle");
+  endtask
+
+  // Every rejected request
+  task automatic test_errors();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    $display("tb_regs %s: rejected requests", name);
+    write_ok(N_NEXT, 2048);
+    expect_reject(1'b1, N_NEXT, 1022, 4'hF, E_N_ILLEGAL);
+    expect_reject(1'b1, N_NEXT, 1025, 4'hF, E_N_ILLEGAL);
+    expect_reject(1'b1, N_NEXT, 0, 4'hF, E_N_ILLEGAL);
+    expect_reject(1'b1, N_NEXT, 65535, 4'hF, E_N_ILLEGAL);
+    expect_reject(1'b1, N_NEXT, 65536 + 2048, 4'hF, E_N_ILLEGAL);
+    read_expect(N_NEXT, 2048);
+    write_ok(N_NEXT, 1024);
+
+    expect_reject(1'b1, COMMIT, 0, 4'hF, E_VALUE);
+    expect_reject(1'b1, COMMIT, 4, 4'hF, E_VALUE);
+    expect_reject(1'b1, CONTROL, START | STOP, 4'hF, E_VALUE);
+    read_expect(STATUS, 32'h04);
+
+    expect_reject(1'b1, DELAY, 27, 4'hF, E_DELAY);
+    expect_reject(1'b1, DELAY, 256, 4'hF, E_DELAY);
+    expect_reject(1'b1, DELAY, 0, 4'hF, E_DELAY);
+    read_expect(DELAY, 44);
+    check_value("delay pulses after rejections", delay_writes.size(), 0);
+
+    write_ok(FE_CONTROL, 32'h10);
+    expect_reject(1'b1, FE_CONTROL, 32'h3, 4'hF, E_VALUE);
+    read_expect(FE_CONTROL, 32'h10);
+
+    expect_reject(1'b0, 16'h004C, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h007C, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h009C, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h00A0, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h0100, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h7FFC, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h0002, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h8001, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'hC000, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'hE008, 0, 4'h0, E_ADDRESS);
+    if (TONES < 1024) begin
+      expect_reject(1'b0, entry_address(0, TONES, 0), 0, 4'h0, E_ADDRESS);
+      expect_reject(1'b0, entry_address(1, TONES, 1), 0, 4'h0, E_ADDRESS);
+      expect_reject(1'b1, entry_address(1, TONES, 0), 0, 4'hF, E_ADDRESS);
+    end
+    expect_reject(1'b1, ID, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, CONFIG, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, STATUS, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, N_ACTIVE, 2048, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, N_PENDING, 2048, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, EPOCH, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, DC_RE, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, DC_IM, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, COUNT_LO, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, COUNT_HI, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, 16'h0200, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, N_NEXT, 4096, 4'h7, E_ADDRESS);
+    expect_reject(1'b1, HEADROOM, 1, 4'h0, E_ADDRESS);
+    read_expect(N_NEXT, 1024);
+    read_expect(HEADROOM, 2);
+
+    expect_reject(1'b1, entry_address(0, 0, 0), 32'h1234, 4'hF, E_TABLE);
+    expect_reject(1'b1, entry_address(0, 1, 1), 32'h13, 4'hF, E_TABLE);
+    check_entry(0, 0);
+    check_entry(0, 1);
+
+    // Keep the sticky bits together until cleared one by one
+    apb(1'b1, N_NEXT, 3, 4'hF, rdata, error, done_cycle);
+    check(error, "illegal N accepted");
+    apb(1'b0, 16'h0300, 0, 4'h0, rdata, error, done_cycle);
+    check(error, "unmapped read accepted");
+    read_expect(ERROR, 32'h41);
+    write_ok(ERROR, 32'h40);
+    read_expect(ERROR, 32'h01);
+    write_ok(ERROR, 32'hFFFF_FFFF);
+    read_expect(ERROR, 32'h00);
+  endtask
+
+  // Event counters
+  task automatic test_counters();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    $display("tb_regs %s: counters", name);
+    for (int index = 0; index < COUNTERS; index++) begin
+      repeat (index + 1) begin
+        pulse_event(index);
+      end
+    end
+    for (int index = 0; index < COUNTERS; index++) begin
+      read_expect(COUNTER_BASE + 16'(4 * index), index + 1);
+    end
+    events = '1;
+    step();
+    events = '0;
+    for (int index = 0; index < COUNTERS; index++) begin
+      read_expect(COUNTER_BASE + 16'(4 * index), index + 2);
+    end
+
+    // Clear with and without an event in the clearing cycle
+    write_ok(COUNTER_BASE, 32'hDEAD_BEEF);
+    read_expect(COUNTER_BASE, 0);
+    fork
+      apb(1'b1, COUNTER_BASE + 16'd4, 0, 4'hF, rdata, error, done_cycle);
+      begin
+        step();
+        events = '{synth_clip: 1'b1, frame: 1'b1, default: 1'b0};
+        step();
+        events = '0;
+      end
+    join
+    check(!error, "counter clear");
+    read_expect(COUNTER_BASE + 16'd4, 1);
+    read_expect(COUNTER_BASE + 16'd20, 8);
+
+    // Saturate
+    @(negedge clk);
+    u_regs.counter[2] = 32'hFFFF_FFFD;
+    step();
+    repeat (4) begin
+      pulse_event(2);
+    end
+    read_expect(COUNTER_BASE + 16'd8, 32'hFFFF_FFFF);
+    write_ok(COUNTER_BASE + 16'd8, 0);
+    read_expect(COUNTER_BASE + 16'd8, 0);
+  endtask
+
+  // Table accesses, with waits for the clear pass
+  task automatic test_table();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    entry_t entry;
+    $display("tb_regs %s: tone table", name);
+    reset_with_access(1'b1, entry_address(1, 3, 0), 32'hA5A5_1234, rdata, error);
+    check(!error, "word 0 write in cycle 0");
+    apb(1'b1, entry_address(1, 3, 1), 32'h13, 4'hF, rdata, error, done_cycle);
+    check(!error, "word 1 write during the clear pass");
+    check_value("word 1 write after the clear pass", done_cycle, TONES);
+    table_model[1][3] = '{w: 16'h1234, offset: 16'hA5A5, amp: 3, enable: 1'b1};
+    check_entry(1, 3);
+
+    reset_plain();
+    apb(1'b0, entry_address(1, 3, 0), 0, 0, rdata, error, done_cycle);
+    check(!error, "read during the clear pass");
+    check_value("cleared entry", longint'(rdata), 0);
+    check_value("read after the clear pass", done_cycle, TONES + 2);
+
+    for (int tone = 0; tone < TONES; tone++) begin
+      write_entry(1, tone, random_entry());
+    end
+    for (int tone = 0; tone < TONES; tone++) begin
+      check_entry(1, tone);
+      check_entry(0, tone);
+    end
+    entry = random_entry();
+    write_entry(1, TONES - 1, entry);
+    check_entry(1, TONES - 1);
+  endtask
+
+  // Commit and stage, then land at a start from idle
+  task automatic test_staging();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint commit_cycle;
+    longint stage_start;
+    longint start_index;
+    int n;
+    int mode;
+    int bank;
+    $display("tb_regs %s: staging passes", name);
+
+    // Commit during the clear pass
+    reset_with_access(1'b1, COMMIT, NEW_N, rdata, error);
+    check(!error, "commit in cycle 0");
+    read_expect(STATUS, 32'h13C);
+    check_staging("commit in cycle 0", 0, 0, 65520);
+
+    for (int step = 0; step < STAGING_CASES; step++) begin
+      reset_plain();
+      for (int tone = 0; tone < TONES; tone++) begin
+        write_entry(1, tone, random_entry());
+      end
+      case (step)
+        0: n = 1024;
+        1: n = 65534;
+        default: n = 2 * int'($urandom_range(512, 32767));
+      endcase
+      mode = (step == 2) ? 1 : (step == 3) ? 2 : 3;
+      write_ok(N_NEXT, n);
+      apb(1'b1, COMMIT, mode, 4'hF, rdata, error, done_cycle);
+      check(!error, "commit");
+      commit_cycle = done_cycle;
+      stage_start  = commit_cycle + 1;
+      if (mode == 1) begin
+        n = 65520;
+      end
+      bank = mode & 1;
+
+      // Meet the pass on both banks
+      write_ok(N_NEXT, 4096);
+      expect_reject(1'b1, COMMIT, NEW_N, 4'hF, E_COMMIT);
+      read_expect(N_PENDING, n);
+      read_expect(STATUS, 32'h1C | (32'(mode) << 7));
+      if (bank == 1) begin
+        expect_reject(1'b1, entry_address(1, 0, 1), 32'h10, 4'hF, E_TABLE);
+        apb(1'b0, entry_address(0, 0, 0), 0, 0, rdata, error, done_cycle);
+        check(!error && done_cycle < stage_start + TONES, "read of the other bank waited");
+        apb(1'b0, entry_address(1, 0, 0), 0, 0, rdata, error, done_cycle);
+        check(!error, "read of the staged bank");
+        check_value("read of the staged bank waits for the pass", done_cycle,
+                    stage_start + TONES + 2);
+      end else begin
+        apb(1'b1, entry_address(1, 2, 0), 32'h0, 4'hF, rdata, error, done_cycle);
+        check(!error, "word 0 write to the shadow bank during staging");
+        apb(1'b1, entry_address(1, 2, 1), 32'h0, 4'hF, rdata, error, done_cycle);
+        check(!error && done_cycle < stage_start + TONES, "shadow write during staging waited");
+        table_model[1][2] = '{w: 0, offset: 0, amp: 0, enable: 1'b0};
+        apb(1'b0, entry_address(0, 1, 1), 0, 0, rdata, error, done_cycle);
+        check_value("read of the staged bank waits for the pass", done_cycle,
+                    stage_start + TONES + 2);
+      end
+      check_staging($sformatf("staging case %0d", step), commit_cycle, bank, n);
+      read_expect(STATUS, 32'h0C | (32'(mode) << 7));
+
+      // Land at a start from idle
+      apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+      check(!error, "start");
+      start_index = done_cycle / 2 + 4;
+      wait_index(start_index);
+      expect_mark(start_index, 1, 0, 0, 1, 1, n);
+      check_marks("landing at a start from idle");
+      check_value("landed pulses", landed_at.size(), 1);
+      check_value("landed cycle", landed_at[0], 2 * start_index - 1);
+      landed_at.delete();
+      check_lanes("landing at a start from idle", bank, n);
+      read_expect(N_ACTIVE, n);
+      read_expect(EPOCH, 1);
+      read_expect(STATUS, 32'h01 | (32'(bank) << 6));
+      read_expect(N_PENDING, n);
+      check(!time_req.change_ready, "change_ready after landing");
+    end
+  endtask
+
+  // Normal boundaries of a running sequence up to, not including, the given index
+  function automatic longint expect_boundaries(input longint first, input longint window,
+                                               input longint limit);
+    longint boundary;
+    boundary = first + window;
+    while (boundary < limit) begin
+      expect_mark(boundary, 1, 1, 0, 0, 0, int'(window));
+      boundary += window;
+    end
+    return boundary;
+  endfunction
+
+  // First boundary whose landing commit is still ahead
+  function automatic longint boundary_ahead(input longint first, input longint window,
+                                            input longint offset);
+    longint boundary;
+    boundary = first + window;
+    while (2 * (boundary - 4) + offset - TONES - PIPE_TAIL - 1 < cyc + 8) begin
+      boundary += window;
+    end
+    return boundary;
+  endfunction
+
+  // Window sequencing
+  task automatic test_sequencer();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint first;
+    longint window;
+    longint boundary;
+    longint commit_cycle;
+    int delay;
+    $display("tb_regs %s: window sequencing", name);
+    delay = DELAY_RESET;
+
+    // First start right after reset is deferred to index 64
+    reset_with_access(1'b1, CONTROL, START, rdata, error);
+    check(!error, "start in cycle 0");
+    read_expect(STATUS, 32'h21);
+    wait_index(FIRST_START + 1);
+    expect_mark(FIRST_START, 1, 0, 0, 0, 1, 65520);
+    check_marks("deferred first start");
+    write_at(2 * (FIRST_START + delay + 2) + 1, CONTROL, START, error);
+    check(error, "start while the first marker is in flight");
+    write_ok(ERROR, '1);
+
+    // Decision indices just below and just above index 64
+    reset_plain();
+    write_at(2 * (FIRST_START - 5) + 1, CONTROL, START, error);
+    check(!error, "start deciding index 63");
+    expect_mark(FIRST_START, 1, 0, 0, 0, 1, 65520);
+    write_at(2 * (FIRST_START + delay + 2), CONTROL, START, error);
+    check(error, "start while the deferred marker is in flight");
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    check(!error, "start once the deferred marker left");
+    check_value("restart after a deferred start", done_cycle, 2 * (FIRST_START + delay + 3));
+    expect_mark(FIRST_START + delay + 3 + 4, 1, 0, 1, 0, 1, 65520);
+    wait_index(FIRST_START + delay + 3 + 4);
+    check_marks("start deciding index 63");
+    write_ok(ERROR, '1);
+    reset_plain();
+    write_at(2 * (FIRST_START - 3), CONTROL, START, error);
+    check(!error, "start deciding index 65");
+    expect_mark(FIRST_START + 1, 1, 0, 0, 0, 1, 65520);
+    wait_index(FIRST_START + 1);
+    check_marks("start deciding index 65");
+
+    // Reset in mid-operation
+    reset_plain();
+    read_expect(EPOCH, 0);
+    read_expect(STATUS, 32'h24);
+    for (int tone = 0; tone < 8; tone++) begin
+      write_entry(1, tone, random_entry());
+    end
+    write_ok(N_NEXT, 1024);
+    write_ok(COMMIT, NEW_N | SWAP);
+    reset_plain();
+    check(!time_req.change_ready && gen_ctl == '0, "sequencer after a reset");
+    read_expect(N_ACTIVE, 65520);
+    read_expect(N_PENDING, 65520);
+    read_expect(N_NEXT, 65520);
+    check_entry(1, 0);
+    for (int tone = 0; tone < TONES; tone++) begin
+      write_entry(1, tone, random_entry());
+    end
+
+    // Land N = 1024 with a swap at the first start
+    write_ok(N_NEXT, 1024);
+    apb(1'b1, COMMIT, NEW_N | SWAP, 4'hF, rdata, error, done_cycle);
+    commit_cycle = done_cycle;
+    check_staging("sequencer setup", commit_cycle, 1, 1024);
+    window = 1024;
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    check(!error, "start");
+    first = done_cycle / 2 + 4;
+    expect_mark(first, 1, 0, 0, 1, 1, 1024);
+    expect_reject(1'b1, DELAY, 60, 4'hF, E_DELAY);
+
+    // Start guard, then a restart inside the window
+    write_at(2 * (first + delay + 2), CONTROL, START, error);
+    check(error, "start with the marker in flight");
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    check(!error, "start once the marker left");
+    check_value("restart access cycle", done_cycle, 2 * (first + delay + 3));
+    read_expect(ERROR, 32'h4);
+    write_ok(ERROR, '1);
+    first = first + delay + 3 + 4;
+    expect_mark(first, 1, 0, 1, 0, 1, 1024);
+    wait_index(first + 1);
+    check_marks("restart inside a window");
+    check_lanes("first landing", 1, 1024);
+    read_expect(STATUS, 32'h41);
+
+    // Restart on the boundary, decided in the second cycle
+    boundary = first + window;
+    write_at(2 * (first + delay + 2) + 1, CONTROL, START, error);
+    check(error, "start in the last cycle of the guard");
+    write_ok(ERROR, '1);
+    write_at(2 * (boundary - 4) + 1, CONTROL, START, error);
+    check(!error, "restart on the boundary");
+    expect_mark(boundary, 1, 1, 0, 0, 1, 1024);
+    first = boundary;
+    wait_index(first + 1);
+    check_marks("restart on the boundary");
+
+    // Landing decided in either cycle of channel sample b - 4, or one cycle too late
+    for (int tone = 0; tone < TONES; tone++) begin
+      write_entry(0, tone, random_entry());
+    end
+    for (int late = 0; late < 3; late++) begin
+      int n_new;
+      int offset;
+      n_new = (late == 1) ? 1040 : 1024;
+      offset = late;
+      boundary = boundary_ahead(first, window, offset);
+      write_ok(N_NEXT, n_new);
+      commit_cycle = 2 * (boundary - 4) + offset - TONES - PIPE_TAIL - 1;
+      write_at(commit_cycle, COMMIT, NEW_N | ((late == 1) ? SWAP : 0), error);
+      check(!error, "commit while running");
+      write_ok(N_NEXT, 2048);
+      if (late == 1) begin
+        expect_reject(1'b1, entry_address(0, 0, 0), 32'h10, 4'hF, E_TABLE);
+        expect_reject(1'b1, entry_address(1, 0, 0), 32'h10, 4'hF, E_TABLE);
+      end
+      check_staging($sformatf("landing case %0d", late), commit_cycle,
+                    (late == 1) ? 0 : 1 - (late / 2), n_new);
+      void'(expect_boundaries(first, window, boundary));
+      if (late == 2) begin
+        expect_mark(boundary, 1, 1, 0, 0, 0, int'(window));
+        boundary += window;
+      end
+      expect_mark(boundary, 1, 1, 0, 1, 1, n_new);
+      first  = boundary;
+      window = n_new;
+      wait_index(first + 1);
+      check_marks($sformatf("landing case %0d", late));
+      read_expect(N_ACTIVE, n_new);
+      read_expect(EPOCH, 32'(epoch_model));
+    end
+    check_lanes("swap while running", 0, 1024);
+
+    // Stop and a landing due at the same boundary
+    boundary = boundary_ahead(first, window, 0);
+    commit_cycle = 2 * (boundary - 4) - TONES - PIPE_TAIL - 1;
+    write_ok(N_NEXT, 1040);
+    write_at(commit_cycle, COMMIT, NEW_N, error);
+    check(!error, "commit before the stop");
+    write_at(2 * (boundary - 4) + 1, CONTROL, STOP, error);
+    check(!error, "stop");
+    read_expect(STATUS, 32'h10A);
+    write_ok(CONTROL, STOP);
+    expect_reject(1'b1, CONTROL, START, 4'hF, E_START);
+    void'(expect_boundaries(first, window, boundary));
+    expect_mark(boundary, 0, 1, 0, 0, 0, 0);
+    wait_index(boundary + 1);
+    check_marks("stop with a landing due");
+    check_staging("change held across the stop", commit_cycle, 0, 1040);
+    read_expect(STATUS, 32'h10A);
+    write_at(2 * (boundary + delay + 2), CONTROL, START, error);
+    check(error, "start in the last channel sample of stopping");
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    check(!error, "start once stopped");
+    check_value("first start after stopping", done_cycle, 2 * (boundary + delay + 3));
+    write_ok(ERROR, '1);
+    first  = boundary + delay + 3 + 4;
+    window = 1040;
+    expect_mark(first, 1, 0, 0, 1, 1, 1040);
+    wait_index(first + window + 1);
+    expect_mark(first + window, 1, 1, 0, 0, 0, 1040);
+    check_marks("landing at the next start");
+    first = first + window;
+    read_expect(EPOCH, 32'(epoch_model));
+    read_expect(N_ACTIVE, 1040);
+
+    // Stop and read the state through stopping
+    apb(1'b1, CONTROL, STOP, 4'hF, rdata, error, done_cycle);
+    check(!error, "stop");
+    boundary = first + window;
+    while (boundary < done_cycle / 2 + 4) begin
+      boundary += window;
+    end
+    void'(expect_boundaries(first, window, boundary));
+    expect_mark(boundary, 0, 1, 0, 0, 0, 0);
+    read_expect(STATUS, 32'h02);
+    write_at(2 * (boundary + delay + 2) + 1, STATUS, 0, error);
+    apb(1'b0, STATUS, 0, 0, rdata, error, done_cycle);
+    check_value("STATUS read cycle", done_cycle, 2 * (boundary + delay + 3) + 1);
+    check_value("STATUS once stopped", longint'(rdata), 32'h04);
+    write_ok(ERROR, '1);
+    check_marks("stop");
+
+    // Start from idle with another delay
+    delay_model = 100;
+    write_ok(DELAY, 100);
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    check(!error, "start");
+    first = done_cycle / 2 + 4;
+    expect_mark(first, 1, 0, 0, 0, 1, 1040);
+    wait_index(first + 1);
+    check_marks("start from idle");
+    write_at(2 * (first + 100 + 2) + 1, CONTROL, START, error);
+    check(error, "guard follows the delay");
+    write_ok(ERROR, '1);
+  endtask
+
+  // Carry into the high half of the sample counter
+  // The low half is loaded close to its wrap with the step checks off, because a jump of the
+  // counter is what they catch.
+  task automatic test_count_high();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint jump;
+    $display("tb_regs %s: sample counter carry", name);
+    reset_plain();
+    $assertoff(0, u_time);
+    @(negedge clk);
+    jump = 64'h0000_0000_FFFF_FF00 - ((4 * cyc) & 64'hFFFF_FF00);
+    u_time.count_low = u_time.count_low + 32'(jump);
+    count_jump = jump;
+    step();
+    step();
+    $asserton(0, u_time);
+    while (4 * cyc + count_jump < 64'h1_0000_0010) begin
+      apb(1'b0, COUNT_LO, 0, 0, rdata, error, done_cycle);
+      check(!error, "COUNT_LO read");
+      check_value("COUNT_LO near the carry", longint'(rdata),
+                  (4 * done_cycle + count_jump) & 64'hFFFF_FFFF);
+      read_expect(COUNT_HI, 32'((4 * done_cycle + count_jump) >> 32));
+    end
+  endtask
+
+  initial begin
+    name = (TONES > 64) ? "product" : "small";
+    done = 1'b0;
+    rst_n = 1'b0;
+    apb_req = '0;
+    events = '0;
+    fe_status.dc_re = 32'(signed'(-32'sd123456));
+    fe_status.dc_im = 32'h0765_4321;
+    void'($urandom(SEED));
+    forget();
+    repeat (3) step();
+
+    test_reset_values();
+    test_read_write();
+    test_errors();
+    test_counters();
+    test_table();
+    test_staging();
+    test_sequencer();
+    test_count_high();
+
+    $display("tb_regs %s: done", name);
+    done = 1'b1;
+  end
+
+  /* verilator lint_on WIDTHEXPAND */
+
+endmodule

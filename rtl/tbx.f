@@ -1,0 +1,23 @@
+rtl/tbx_pkg.sv
+rtl/tbx_proto_pkg.sv
+rtl/tbx_ram_sp.sv
+rtl/tbx_reset_sync.sv
+rtl/tbx_desc_fifo.sv
+rtl/tbx_stage.sv
+rtl/tbx_regs.sv
+rtl/tbx_time.sv
+rtl/tbx_cordic.sv
+rtl/tbx_tone_lane.sv
+rtl/tbx_refdelay.sv
+rtl/tbx_tone.sv
+rtl/tbx_csum.sv
+rtl/tbx_fft16.sv
+rtl/tbx_synth.sv
+rtl/tbx_adcfe.sv
+rtl/tbx_anly.sv
+rtl/tbx_demod_acc.sv
+rtl/tbx_result_buf.sv
+rtl/tbx_demod.sv
+rtl/tbx_qmon.sv
+rtl/tbx_pkt.sv
+rtl/tbx_top.sv

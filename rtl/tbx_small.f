@@ -1,0 +1,2 @@
++define+TBX_SMALL
+-f rtl/tbx.f

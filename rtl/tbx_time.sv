@@ -1,0 +1,436 @@
+// Time base and window sequencer
+
+module tbx_time
+  import tbx_pkg::*;
+#(
+    // The sequencer does not depend on the tone count.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter cfg_t CFG   = CFG_PRODUCT,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type  req_t = time_req_t,
+    parameter type  rsp_t = time_rsp_t
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  req_t       req,
+    output rsp_t       rsp,
+    output tick_t      tick,
+    output gen_ctl_t   gen_ctl,
+    output desc_push_t desc_push
+);
+
+  localparam int unsigned HALF_BITS = TIME_BITS / 2;
+  localparam logic [HALF_BITS-1:0] COUNT_STEP = HALF_BITS'(SAMPLES_PER_CYCLE);
+  localparam logic [HALF_BITS-1:0] LOW_LAST = ~(COUNT_STEP - 1'b1);
+  localparam logic [HALF_BITS-1:0] LOW_BEFORE_WRAP = LOW_LAST - COUNT_STEP;
+  localparam int unsigned FIRST_START = 64;
+  localparam int unsigned SAMPLE_BITS_EARLY = 7;
+  localparam int unsigned GUARD_BITS = 9;
+  localparam int unsigned PLAN_LEAD = COMMAND_LEAD - 1;
+  localparam logic [SAMPLE_BITS_EARLY-1:0] SAMPLE_SATURATED = '1;
+  localparam logic [SAMPLE_BITS_EARLY-1:0] LAST_EARLY_COMMAND =
+      SAMPLE_BITS_EARLY'(FIRST_START - COMMAND_LEAD);
+  localparam logic [SAMPLE_BITS_EARLY-1:0] FIRST_START_PLAN =
+      SAMPLE_BITS_EARLY'(FIRST_START - PLAN_LEAD);
+  localparam logic [GUARD_BITS-1:0] GUARD_AFTER_START = GUARD_BITS'(START_GUARD + 1);
+  localparam logic [GUARD_BITS-1:0] STOP_AFTER_PLAN = GUARD_BITS'(START_GUARD + PLAN_LEAD);
+
+  // One planned generator index on its way to the lanes
+  typedef struct packed {
+    logic                   run;
+    logic                   win_start;
+    logic                   land;
+    logic                   finish;
+    logic                   abort_win;
+    logic                   first;
+    logic [WINDOW_BITS-1:0] n;
+  } plan_t;
+
+  // Time base
+  logic       [        HALF_BITS-1:0] count_low;
+  logic       [        HALF_BITS-1:0] count_high;
+  logic                               low_wraps;
+  logic                               cs_first;
+  logic                               parity;
+
+  // Channel samples since reset, saturating
+  logic       [SAMPLE_BITS_EARLY-1:0] sample_early;
+
+  // Commands gathered over one channel sample
+  logic                               start_held;
+  logic                               stop_held;
+  logic                               ready_held;
+  logic                               ready_seen;
+  logic                               ready_rise;
+
+  // Plan state, one index ahead of the command lead
+  logic                               plan_open;
+  logic       [      WINDOW_BITS-1:0] plan_left;
+  logic       [      WINDOW_BITS-1:0] plan_n;
+  logic                               plan_stop;
+  logic                               plan_defer;
+  logic                               plan_arm;
+  plan_t                              plan;
+  plan_t                              plan_next;
+  plan_t                              plan_mid;
+  plan_t                              plan_last;
+  gen_ctl_t                           present;
+  logic                               present_first;
+  logic                               stop_planned;
+
+  // Plan decisions for the index being planned
+  logic                               plan_start;
+  logic                               plan_boundary;
+  logic                               plan_stop_now;
+  logic                               plan_arm_now;
+  logic                               plan_land;
+  logic       [      WINDOW_BITS-1:0] plan_window;
+  logic                               plan_late;
+
+  // Command state seen by the register file
+  seq_state_e                         state;
+  seq_state_e                         state_next;
+  logic       [       GUARD_BITS-1:0] guard;
+  logic       [       GUARD_BITS-1:0] guard_next;
+  logic       [       GUARD_BITS-1:0] guard_load;
+  logic       [       GUARD_BITS-1:0] stop_left;
+  logic                               stop_counting;
+  logic                               start_allowed;
+
+  // Presented state
+  logic       [       EPOCH_BITS-1:0] epoch;
+  logic       [      WINDOW_BITS-1:0] n_active;
+  logic                               landed;
+  desc_push_t                         push;
+
+  // Advance the sample counter
+  // Step the high half in the cycle after the low half shows its last value. No add is then
+  // wider than 32 bits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_low    <= '0;
+      count_high   <= '0;
+      low_wraps    <= 1'b0;
+      cs_first     <= 1'b1;
+      parity       <= 1'b0;
+      sample_early <= '0;
+    end else begin
+      count_low <= count_low + COUNT_STEP;
+      low_wraps <= (count_low == LOW_BEFORE_WRAP);
+      if (low_wraps) begin
+        count_high <= count_high + 1'b1;
+      end
+      cs_first <= !cs_first;
+      if (!cs_first) begin
+        parity <= !parity;
+        if (sample_early != SAMPLE_SATURATED) begin
+          sample_early <= sample_early + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign tick.count    = {count_high, count_low};
+  assign tick.cs_first = cs_first;
+  assign tick.parity   = parity;
+
+  // Gather commands and the rise of change_ready
+  assign ready_rise = req.change_ready && !ready_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_held <= 1'b0;
+      stop_held  <= 1'b0;
+      ready_held <= 1'b0;
+      ready_seen <= 1'b0;
+    end else begin
+      start_held <= (start_held && !cs_first) || req.start;
+      stop_held  <= (stop_held && !cs_first) || (req.stop && state == SEQ_RUNNING);
+      ready_held <= (ready_held && !cs_first) || ready_rise;
+      ready_seen <= req.change_ready;
+    end
+  end
+
+  // Plan the index three channel samples ahead
+  // The plan step runs in the first cycle of channel sample m for index m + 3, so it sees every
+  // command of channel sample m - 1, whose decision index that is.
+  assign plan_late = (sample_early >= FIRST_START_PLAN);
+  assign plan_start = (start_held && plan_late) || (plan_defer && sample_early == FIRST_START_PLAN);
+  assign plan_boundary = plan_open && (plan_left == '0);
+  assign plan_stop_now = plan_stop || stop_held;
+  assign plan_arm_now = plan_arm || ready_held;
+  assign plan_land = plan_arm_now && (plan_start || (plan_boundary && !plan_stop_now));
+  assign plan_window = (plan_land && req.change_new_n) ? req.n_pending : plan_n;
+
+  always_comb begin
+    plan_next   = '0;
+    plan_next.n = plan_window;
+    if (plan_start) begin
+      plan_next.run       = 1'b1;
+      plan_next.win_start = 1'b1;
+      plan_next.land      = plan_land;
+      plan_next.finish    = plan_boundary;
+      plan_next.abort_win = plan_open && !plan_boundary;
+      plan_next.first     = 1'b1;
+    end else if (plan_boundary && plan_stop_now) begin
+      plan_next.finish = 1'b1;
+    end else if (plan_boundary) begin
+      plan_next.run       = 1'b1;
+      plan_next.win_start = 1'b1;
+      plan_next.land      = plan_land;
+      plan_next.finish    = 1'b1;
+      plan_next.first     = plan_land;
+    end else begin
+      plan_next.run = plan_open;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_open    <= 1'b0;
+      plan_left    <= '0;
+      plan_n       <= WINDOW_BITS'(N_RESET);
+      plan_stop    <= 1'b0;
+      plan_defer   <= 1'b0;
+      plan_arm     <= 1'b0;
+      stop_planned <= 1'b0;
+      plan         <= '0;
+      plan_mid     <= '0;
+      plan_last    <= '0;
+    end else begin
+      stop_planned <= 1'b0;
+      if (cs_first) begin
+        plan_open <= plan_next.run;
+        plan_n    <= plan_window;
+        plan_arm  <= plan_arm_now && !plan_land;
+        if (plan_next.win_start) begin
+          plan_left <= plan_window - 1'b1;
+        end else if (plan_open) begin
+          plan_left <= plan_left - 1'b1;
+        end
+        if (start_held && !plan_late) begin
+          plan_defer <= 1'b1;
+        end else if (plan_start) begin
+          plan_defer <= 1'b0;
+        end
+        if (plan_boundary && plan_stop_now && !plan_start) begin
+          plan_stop    <= 1'b0;
+          stop_planned <= 1'b1;
+        end else begin
+          plan_stop <= plan_stop_now;
+        end
+        plan      <= plan_next;
+        plan_mid  <= plan;
+        plan_last <= plan_mid;
+      end
+    end
+  end
+
+  // Present the plan for index g in both cycles of channel sample g
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      present       <= '0;
+      present_first <= 1'b0;
+      epoch         <= '0;
+      n_active      <= WINDOW_BITS'(N_RESET);
+      landed        <= 1'b0;
+    end else begin
+      landed <= cs_first && plan_mid.land;
+      if (!cs_first) begin
+        present.run              <= plan_last.run;
+        present.win_start        <= plan_last.win_start;
+        present.land             <= plan_last.land;
+        present.marker.clip      <= 1'b0;
+        present.marker.abort_win <= plan_last.abort_win;
+        present.marker.start     <= plan_last.win_start;
+        present.marker.finish    <= plan_last.finish;
+        present_first            <= plan_last.first;
+        if (plan_last.win_start) begin
+          n_active <= plan_last.n;
+          if (plan_last.first) begin
+            epoch <= epoch + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign gen_ctl = present;
+
+  // Push the descriptor in the second cycle of the start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push <= '0;
+    end else begin
+      push.push <= cs_first && present.win_start;
+      if (cs_first && present.win_start) begin
+        push.desc.epoch     <= epoch;
+        push.desc.n         <= n_active;
+        push.desc.timestamp <= tick.count;
+        push.desc.sweep     <= '0;
+        push.desc.first     <= present_first;
+      end
+    end
+  end
+
+  assign desc_push = push;
+
+  // Guard a start until its marker has left the reference delay
+  // A start while the first start after reset is still deferred waits for that start instead.
+  always_comb begin
+    if (sample_early < LAST_EARLY_COMMAND) begin
+      guard_load = GUARD_BITS'(FIRST_START) - GUARD_BITS'(sample_early) + GUARD_BITS'(req.delay)
+          + GUARD_AFTER_START;
+    end else begin
+      guard_load = GUARD_BITS'(COMMAND_LEAD) + GUARD_BITS'(req.delay) + GUARD_AFTER_START;
+    end
+  end
+
+  always_comb begin
+    state_next = state;
+    guard_next = guard;
+    if (!cs_first && guard != '0) begin
+      guard_next = guard - 1'b1;
+    end
+    if (req.start) begin
+      state_next = SEQ_RUNNING;
+      guard_next = cs_first ? guard_load : guard_load - 1'b1;
+    end else if (req.stop && state == SEQ_RUNNING) begin
+      state_next = SEQ_STOPPING;
+    end else if (!cs_first && stop_counting && stop_left == GUARD_BITS'(1)) begin
+      state_next = SEQ_IDLE;
+    end
+  end
+
+  // Count the stopping tail down to demodulator index b + D + 3
+  // The count is loaded in channel sample b - 2, after the plan step for boundary b.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= SEQ_IDLE;
+      guard         <= '0;
+      stop_left     <= '0;
+      stop_counting <= 1'b0;
+      start_allowed <= 1'b1;
+    end else begin
+      state         <= state_next;
+      guard         <= guard_next;
+      start_allowed <= (state_next != SEQ_STOPPING) && (guard_next == '0);
+      if (stop_planned) begin
+        stop_counting <= 1'b1;
+        stop_left     <= GUARD_BITS'(req.delay) + STOP_AFTER_PLAN;
+      end else if (!cs_first && stop_counting) begin
+        stop_left <= stop_left - 1'b1;
+        if (stop_left == GUARD_BITS'(1)) begin
+          stop_counting <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign rsp.state         = state;
+  assign rsp.start_allowed = start_allowed;
+  assign rsp.landed        = landed;
+  assign rsp.epoch         = epoch;
+  assign rsp.n_active      = n_active;
+  assign rsp.count         = tick.count;
+
+`ifndef SYNTHESIS
+  // Keep the reset off the sampled signals
+  logic checks_off;
+  assign checks_off = !rst_n;
+
+  // Commands only when allowed
+  a_start_allowed :
+  assert property (@(posedge clk) disable iff (checks_off) req.start |-> start_allowed)
+  else $error("tbx_time: start while not allowed");
+
+  a_start_stop_apart :
+  assert property (@(posedge clk) disable iff (checks_off) !(req.start && req.stop))
+  else $error("tbx_time: start and stop together");
+
+  // Markers
+  a_abort_with_start :
+  assert property (@(posedge clk) disable iff (checks_off)
+      gen_ctl.marker.abort_win |-> gen_ctl.marker.start)
+  else $error("tbx_time: abort without start");
+
+  a_abort_not_finish :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(gen_ctl.marker.abort_win && gen_ctl.marker.finish))
+  else $error("tbx_time: abort and finish together");
+
+  a_start_runs :
+  assert property (@(posedge clk) disable iff (checks_off) gen_ctl.win_start |-> gen_ctl.run)
+  else $error("tbx_time: start without run");
+
+  a_land_at_start :
+  assert property (@(posedge clk) disable iff (checks_off) gen_ctl.land |-> gen_ctl.win_start)
+  else $error("tbx_time: landing away from a start");
+
+  a_finish_alone_stops :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (gen_ctl.marker.finish && !gen_ctl.marker.start) |-> !gen_ctl.run)
+  else $error("tbx_time: stop that keeps running");
+
+  a_clip_clear :
+  assert property (@(posedge clk) disable iff (checks_off) !gen_ctl.marker.clip)
+  else $error("tbx_time: clip marker set");
+
+  // One control word per channel sample
+  a_control_steady :
+  assert property (@(posedge clk) disable iff (checks_off) !cs_first |-> (gen_ctl == $past(
+      gen_ctl
+  )))
+  else $error("tbx_time: control changed inside a channel sample");
+
+  // Open and close windows only at markers
+  a_run_continues :
+  assert property (@(posedge clk) disable iff (checks_off) (cs_first && $past(
+      gen_ctl.run
+  ) && !gen_ctl.marker.finish && !gen_ctl.marker.abort_win) |-> gen_ctl.run)
+  else $error("tbx_time: window closed without a marker");
+
+  a_open_needs_start :
+  assert property (@(posedge clk) disable iff (checks_off) (cs_first && !$past(
+      gen_ctl.run
+  ) && gen_ctl.run) |-> gen_ctl.win_start)
+  else $error("tbx_time: window opened without a start");
+
+  // Descriptors follow starts
+  a_push_after_start :
+  assert property (@(posedge clk) disable iff (checks_off) desc_push.push |-> $past(
+      gen_ctl.win_start
+  ))
+  else $error("tbx_time: descriptor without a start");
+
+  a_push_once :
+  assert property (@(posedge clk) disable iff (checks_off) desc_push.push |=> !desc_push.push)
+  else $error("tbx_time: descriptor pushed twice");
+
+  a_landed_pulse :
+  assert property (@(posedge clk) disable iff (checks_off) landed |=> !landed)
+  else $error("tbx_time: landed held");
+
+  a_stopping_not_running :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (state == SEQ_STOPPING) |-> !start_allowed)
+  else $error("tbx_time: start allowed while stopping");
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (checks_off) state != 2'd3)
+  else $error("tbx_time: illegal state");
+
+  a_counter_step :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (tick.count != '0) |-> (tick.count == $past(
+      tick.count
+  ) + TIME_BITS'(SAMPLES_PER_CYCLE)))
+  else $error("tbx_time: counter step");
+
+  a_phase_from_count :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (tick.cs_first == !tick.count[2]) && (tick.parity == tick.count[3]))
+  else $error("tbx_time: channel-sample phase off the counter");
+`endif
+
+endmodule

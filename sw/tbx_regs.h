@@ -1,0 +1,147 @@
+/* Readout engine register map */
+
+#ifndef TBX_REGS_H
+#define TBX_REGS_H
+
+#include <stdint.h>
+
+/* Register offsets from the block's APB base, 32-bit word access only */
+#define TBX_ID 0x000u
+#define TBX_CONFIG 0x004u
+#define TBX_CONTROL 0x008u
+#define TBX_STATUS 0x00Cu
+#define TBX_ERROR 0x010u
+#define TBX_N_NEXT 0x014u
+#define TBX_N_ACTIVE 0x018u
+#define TBX_N_PENDING 0x01Cu
+#define TBX_COMMIT 0x020u
+#define TBX_EPOCH 0x024u
+#define TBX_DELAY 0x028u
+#define TBX_HEADROOM 0x02Cu
+#define TBX_FE_CONTROL 0x030u
+#define TBX_IQ_GAIN 0x034u
+#define TBX_IQ_PHASE 0x038u
+#define TBX_DC_RE 0x03Cu
+#define TBX_DC_IM 0x040u
+#define TBX_COUNT_LO 0x044u
+#define TBX_COUNT_HI 0x048u
+#define TBX_CSUM_CLIPS 0x080u
+#define TBX_SYNTH_CLIPS 0x084u
+#define TBX_OVERRANGES 0x088u
+#define TBX_DROPS 0x08Cu
+#define TBX_ABORTS 0x090u
+#define TBX_FRAMES 0x094u
+#define TBX_SATURATIONS 0x098u
+#define TBX_TABLE 0x8000u
+
+/* ID */
+#define TBX_ID_VALUE 0x54424D58u
+
+/* CONFIG */
+#define TBX_CONFIG_TONES_SHIFT 0
+#define TBX_CONFIG_TONES_MASK 0x0000FFFFu
+#define TBX_CONFIG_CHANNELS_SHIFT 16
+#define TBX_CONFIG_CHANNELS_MASK 0x00FF0000u
+#define TBX_CONFIG_TAPS_SHIFT 24
+#define TBX_CONFIG_TAPS_MASK 0xFF000000u
+
+/* CONTROL, write only, reads as zero */
+#define TBX_CONTROL_START 0x1u
+#define TBX_CONTROL_STOP 0x2u
+
+/* STATUS */
+#define TBX_STATUS_STATE_SHIFT 0
+#define TBX_STATUS_STATE_MASK 0x003u
+#define TBX_STATUS_START_ALLOWED 0x004u
+#define TBX_STATUS_CHANGE_PENDING 0x008u
+#define TBX_STATUS_STAGING_BUSY 0x010u
+#define TBX_STATUS_CLEAR_BUSY 0x020u
+#define TBX_STATUS_ACTIVE_BANK 0x040u
+#define TBX_STATUS_PENDING_SWAP 0x080u
+#define TBX_STATUS_PENDING_NEW_N 0x100u
+#define TBX_STATUS_RESET 0x00000024u
+
+/* STATUS state field */
+#define TBX_STATE_IDLE 0u
+#define TBX_STATE_RUNNING 1u
+#define TBX_STATE_STOPPING 2u
+
+/* ERROR, sticky, write one to clear */
+#define TBX_ERROR_N_ILLEGAL 0x01u
+#define TBX_ERROR_COMMIT_REJECTED 0x02u
+#define TBX_ERROR_START_REJECTED 0x04u
+#define TBX_ERROR_TABLE_REJECTED 0x08u
+#define TBX_ERROR_DELAY_REJECTED 0x10u
+#define TBX_ERROR_VALUE_REJECTED 0x20u
+#define TBX_ERROR_ADDRESS 0x40u
+#define TBX_ERROR_ALL 0x7Fu
+
+/* Window length, N_NEXT must be even and within these limits */
+#define TBX_N_MASK 0x0000FFFFu
+#define TBX_N_MIN 1024u
+#define TBX_N_MAX 65534u
+#define TBX_N_RESET 65520u
+
+/* COMMIT, write only, reads as zero */
+#define TBX_COMMIT_SWAP 0x1u
+#define TBX_COMMIT_NEW_N 0x2u
+
+/* DELAY, in channel samples, written only while idle */
+#define TBX_DELAY_MASK 0x000000FFu
+#define TBX_DELAY_MIN 28u
+#define TBX_DELAY_MAX 255u
+#define TBX_DELAY_RESET 44u
+
+/* HEADROOM */
+#define TBX_HEADROOM_MASK 0x7u
+#define TBX_HEADROOM_RESET 4u
+
+/* FE_CONTROL */
+#define TBX_FE_INPUT_SHIFT 0
+#define TBX_FE_INPUT_MASK 0x0003u
+#define TBX_FE_DC_ENABLE 0x0010u
+#define TBX_FE_DC_FREEZE 0x0020u
+#define TBX_FE_DC_SHIFT_SHIFT 8
+#define TBX_FE_DC_SHIFT_MASK 0x0F00u
+#define TBX_FE_IQ_ENABLE 0x1000u
+
+/* FE_CONTROL input select */
+#define TBX_INPUT_ADC 0u
+#define TBX_INPUT_LOOPBACK 1u
+#define TBX_INPUT_SUM 2u
+
+/* IQ_GAIN and IQ_PHASE, 16-bit signed in bits [15:0] */
+#define TBX_IQ_MASK 0x0000FFFFu
+#define TBX_IQ_GAIN_UNITY 16384
+
+/* Tone table */
+#define TBX_TABLE_BANK_STRIDE 0x2000u
+#define TBX_TABLE_ENTRY_STRIDE 8u
+#define TBX_TABLE_WORD0 0u
+#define TBX_TABLE_WORD1 4u
+#define TBX_TABLE_ENTRY(bank, tone) \
+  (TBX_TABLE + (uint32_t)(bank) * TBX_TABLE_BANK_STRIDE + (uint32_t)(tone) * TBX_TABLE_ENTRY_STRIDE)
+
+/* Table word 0 */
+#define TBX_WORD0_FREQ_SHIFT 0
+#define TBX_WORD0_FREQ_MASK 0x0000FFFFu
+#define TBX_WORD0_OFFSET_SHIFT 16
+#define TBX_WORD0_OFFSET_MASK 0xFFFF0000u
+
+/* Table word 1 */
+#define TBX_WORD1_AMP_SHIFT 0
+#define TBX_WORD1_AMP_MASK 0x07u
+#define TBX_WORD1_ENABLE 0x10u
+
+/* Pack a table entry */
+static inline uint32_t tbx_word0(uint16_t freq, uint16_t offset)
+{
+  return ((uint32_t)offset << TBX_WORD0_OFFSET_SHIFT) | ((uint32_t)freq << TBX_WORD0_FREQ_SHIFT);
+}
+
+static inline uint32_t tbx_word1(unsigned amp, int enable)
+{
+  return ((amp << TBX_WORD1_AMP_SHIFT) & TBX_WORD1_AMP_MASK) | (enable ? TBX_WORD1_ENABLE : 0u);
+}
+
+#endif /* TBX_REGS_H */
