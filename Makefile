@@ -76,10 +76,15 @@ case-%:
 	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json --out $(BUILD)/cases/$*
 	$(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(BUILD)/cases/$*
 
-build-unit-%:
+# Compile checks: both builds of the design, then the testbench
+build-design:
+	$(SLANG) -f $(RTL_F) $(MACRO_MODELS) --top tbx_top
+	$(SLANG) -f $(SMALL_F) $(MACRO_MODELS) --top tbx_top
+
+build-unit-%: build-design
 	$(SIM_LINT) -f dv/unit/$*/files.f --top tb_$*
 
-build-case-%:
+build-case-%: build-design
 	$(SIM_LINT) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top
 
 # One-line RTL faults against their tests

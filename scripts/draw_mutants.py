@@ -107,7 +107,7 @@ def main():
         print(f"only {len(picked)} lines could be drawn")
         return 1
 
-    first = len(rows) + 1
+    first = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
     new_rows = [f"M{first + index:02d}\t{row}" for index, row in enumerate(picked)]
     args.table.parent.mkdir(parents=True, exist_ok=True)
     args.table.write_text(TABLE_HEADER + "".join(row + "\n" for row in rows + new_rows))
