@@ -1,0 +1,82 @@
+# Coverage in Verilator
+
+COV_DIR := $(BUILD)/coverage
+COV_THREADS ?= 4
+COV_JOBS ?= 4
+COV_MINIMUM ?= 90
+COV_VERILATOR = verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
+	-j $(COV_THREADS) --build-jobs $(COV_THREADS)
+COV_ENV := PYTHONDONTWRITEBYTECODE=1 OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1
+
+# Cases for a 1,024-tone build cannot run on the 64-tone testbench
+COV_WIDE = $(basename $(notdir $(shell grep -lE '"tones": *1024\b' dv/tests/cases/*.json)))
+COV_CASES = $(filter-out $(COV_WIDE),$(TOP_CASES))
+COV_SKIPPED = $(filter-out $(COV_CASES) noise_floor%,$(CASES))
+COV_RUNS = $(addprefix cov-case-,$(COV_CASES)) $(addprefix cov-unit-,$(UNITS))
+
+.PHONY: coverage coverage-report cov-build-top
+
+# Build once, run everything, merge and check
+coverage:
+	@echo "coverage: $(words $(COV_CASES)) top-level cases and $(words $(UNITS)) unit tests"
+	@if [ -n "$(COV_SKIPPED)" ]; then echo "coverage: skipping $(COV_SKIPPED), built for 1,024 tones"; fi
+	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/cases $(COV_DIR)/unit $(COV_DIR)/coverage.* $(COV_DIR)/annotated
+	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
+	@$(MAKE) --no-print-directory -j1 cov-build-top $(addprefix cov-build-unit-,$(UNITS))
+	@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(COV_RUNS)
+	@$(MAKE) --no-print-directory coverage-report
+
+# Merge the runs and check the figures
+coverage-report:
+	@found=$$(ls $(COV_DIR)/data/*.dat 2>/dev/null | wc -l); \
+	if [ "$$found" -ne $(words $(COV_RUNS)) ]; then \
+	  echo "coverage: $$found of $(words $(COV_RUNS)) runs left coverage data"; exit 1; \
+	fi; \
+	echo "coverage: merging $$found runs"
+	@verilator_coverage --write $(COV_DIR)/coverage.dat --write-info $(COV_DIR)/coverage.info $(COV_DIR)/data/*.dat
+	@verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/coverage.dat > $(COV_DIR)/logs/annotate.log
+	@echo "coverage: annotated sources in $(COV_DIR)/annotated"
+	$(PYTHON) scripts/coverage_report.py $(COV_DIR)/coverage.dat --minimum $(COV_MINIMUM) --missed
+
+# Build one testbench: name, file arguments, top module
+define cov_build
+	@mkdir -p $(COV_DIR)/logs $(COV_DIR)/obj/$(1)
+	@echo "coverage: building $(3)"
+	@start=$$SECONDS; \
+	if $(COV_VERILATOR) $(2) --top-module $(3) --Mdir $(COV_DIR)/obj/$(1) -o V$(3) \
+	    > $(COV_DIR)/logs/build-$(1).log 2>&1; then \
+	  echo "coverage: built $(3) in $$((SECONDS - start)) s"; \
+	else \
+	  tail -n 20 $(COV_DIR)/logs/build-$(1).log; \
+	  echo "coverage: build of $(3) failed, log $(COV_DIR)/logs/build-$(1).log"; exit 1; \
+	fi
+endef
+
+# Run one test: name, command that prepares it, simulation arguments
+# A run counts only when it prints its PASS line, and a failed run leaves no data.
+define cov_run
+	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
+	@export $(COV_ENV); start=$$SECONDS; log=$(COV_DIR)/logs/$(1).log; data=$(COV_DIR)/data/$(1).dat; \
+	if { $(2) && $(3) +verilator+coverage+file+$$data; } > $$log 2>&1 \
+	    && grep -q '^PASS ' $$log; then \
+	  echo "coverage: PASS $(1) ($$((SECONDS - start)) s)"; \
+	else \
+	  rm -f $$data; tail -n 15 $$log; \
+	  echo "coverage: FAIL $(1), log $$log"; exit 1; \
+	fi
+endef
+
+cov-build-top:
+	$(call cov_build,top,-f $(SMALL_F) -f $(MACROS_F) -f $(TB_F),tb_top)
+
+cov-build-unit-%:
+	$(call cov_build,unit-$*,-f dv/unit/$*/files.f,tb_$*)
+
+cov-case-%:
+	$(call cov_run,case-$*,$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json --out $(COV_DIR)/cases/$*,\
+	  $(COV_DIR)/obj/top/Vtb_top +case=$(COV_DIR)/cases/$*)
+
+cov-unit-%:
+	$(call cov_run,unit-$*,mkdir -p $(COV_DIR)/unit/$* && \
+	  { [ ! -f dv/unit/$*/gen_vectors.py ] || $(PYTHON) dv/unit/$*/gen_vectors.py --out $(COV_DIR)/unit/$*; },\
+	  $(COV_DIR)/obj/unit-$*/Vtb_$* +vectors=$(COV_DIR)/unit/$*)
