@@ -9,6 +9,7 @@ import sys
 import time
 
 COPIED = ["rtl", "dv", "scripts", "tools", "Makefile"]
+LOG_LIMIT = 4 << 20
 
 
 def load_rows(path):
@@ -52,14 +53,28 @@ def apply(copy, row):
 
 
 def run(command, cwd, log, timeout):
+    """Run a command, keeping at most LOG_LIMIT bytes of its output."""
     with log.open("a") as out:
         out.write(f"$ {' '.join(command)}\n")
         out.flush()
-        try:
-            return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            out.write("timed out\n")
-            return None
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+        deadline = time.monotonic() + timeout
+        kept = 0
+        while True:
+            chunk = process.stdout.read(65536)
+            if not chunk:
+                break
+            if kept < LOG_LIMIT:
+                out.write(chunk[:LOG_LIMIT - kept].decode(errors="replace"))
+                kept += len(chunk)
+            if time.monotonic() > deadline:
+                process.kill()
+                process.wait()
+                out.write("timed out\n")
+                return None
+        if kept >= LOG_LIMIT:
+            out.write("\noutput cut at the log limit\n")
+        return process.wait()
 
 
 def main():

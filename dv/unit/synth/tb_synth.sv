@@ -73,10 +73,13 @@ module tb_synth;
       .out  (synth_out)
   );
 
-  // Stop a hung run
+  // Stop a hung run, or one that has already failed many times over
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "tb_synth: watchdog expired after %0d cycles", cycle);
+    end
+    if (errors > 100) begin
+      $fatal(1, "tb_synth: stopping after %0d errors", errors);
     end
   end
 
