@@ -189,8 +189,14 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - the reference model's own cases: digital loopback, an output stall with drops, and SUM mode with overloads, a glitch, a landing, a restart and a stop
      -
    * - ``clip_edge_64``
-     - a synthesis clip 12 indices after a window start, which reaches the last samples of the window before it, after a ``HEADROOM`` write while running
+     - a synthesis clip 12 indices after every window start, with ``HEADROOM`` 0 written while idle, which reaches the last samples of the window before it
      - R1
+   * - ``frontend_freeze_readback``
+     - ADC mode with DC removal and I/Q correction, the DC estimate frozen and read back while running, then released, and readback of the front-end registers, the sample counter and both words of a table entry
+     -
+   * - ``output_latency_1024``
+     - the output-path target at 1,024 tones: N = 1,024, D = 255, random 50% ``tready`` and a latency limit of 3,000 cycles, run on the product build
+     - R8
    * - ``noise_floor``
      - 1,024 tones free of odd-harmonic collisions through the 15th, digital loopback plus white ADC noise in SUM mode, N = 1,040, 64 windows
      -
@@ -231,17 +237,22 @@ Targets
      - every case
      - ``make test``
    * - last beat within 3,000 cycles of the demodulators' window end at N = 1,024 and 50% random ready
-     - ``output_latency`` with ``latency_limit``, and every run prints the worst figure from both window ends
-     - ``make test``
+     - ``output_latency_1024`` on the product build with ``latency_limit``, and every run prints the worst figure from both window ends
+     - ``make product-case-output_latency_1024``, part of ``make test``
    * - noise floor within 1.5 dB of the float64 chain
      - ``noise_floor`` writes ``received.txt``, which ``dv/model/noise_floor.py --frames`` scores
-     - ``make noise-floor``
+     - ``make noise-floor``, part of ``make test``
+   * - 90% of RTL lines and branches, and every cover point
+     - every unit testbench and every 64-tone case, built with Verilator coverage
+     - ``make coverage``
+   * - one-line RTL faults caught
+     - the table ``dv/mutants/mutants.tsv``, each fault run against its test on a copy of the tree
+     - ``make mutants``
 
 Not checked yet
 ---------------
 
 * A write with ``pstrb`` not all ones inside a running case, because the case format has no field for it. The closing transfers check it once per run.
-* The output latency target at 1,024 tones. ``output_latency`` runs at 64 tones, where a frame has 39 beats instead of 579, so it holds far more margin than the product. The same case at 1,024 tones needs a product-size build, which ``make test`` does not run.
-* A csum clip. At 64 tones a channel holds 4 tones, whose sum cannot reach 16 bits, so ``clip_in_phase`` reaches synthesis clips only.
+* A csum clip at the top level. At 64 tones a channel holds 4 tones, whose sum cannot reach 16 bits, so ``clip_in_phase`` reaches synthesis clips only. The synthesis unit testbench covers csum clips at 1,024 tones.
 * PPS, sweeps, the quality monitor's statistics and two instances sharing one PPS, which are not built yet.
 * Tone flag bits 4 to 6, which the model leaves at zero.

@@ -10,6 +10,7 @@ import time
 
 COPIED = ["rtl", "dv", "scripts", "tools", "Makefile"]
 LOG_LIMIT = 4 << 20
+TIMED_OUT = 124
 
 
 def load_rows(path):
@@ -57,8 +58,8 @@ def run(command, cwd, log, timeout):
     with log.open("a") as out:
         out.write(f"$ {' '.join(command)}\n")
         out.flush()
-        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
-        deadline = time.monotonic() + timeout
+        process = subprocess.Popen(["timeout", str(timeout)] + command, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT)
         kept = 0
         while True:
             chunk = process.stdout.read(65536)
@@ -67,20 +68,20 @@ def run(command, cwd, log, timeout):
             if kept < LOG_LIMIT:
                 out.write(chunk[:LOG_LIMIT - kept].decode(errors="replace"))
                 kept += len(chunk)
-            if time.monotonic() > deadline:
-                process.kill()
-                process.wait()
-                out.write("timed out\n")
-                return None
         if kept >= LOG_LIMIT:
             out.write("\noutput cut at the log limit\n")
-        return process.wait()
+        code = process.wait()
+        if code == TIMED_OUT:
+            out.write("timed out\n")
+            return None
+        return code
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--waivers", type=pathlib.Path, default=pathlib.Path("dv/mutants/waivers.txt"))
+    parser.add_argument("--equivalent", type=pathlib.Path, default=pathlib.Path("dv/mutants/equivalent.txt"))
     parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/mutants"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
@@ -91,7 +92,8 @@ def main():
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
     waivers = load_waivers(args.waivers)
-    killed = survived = unbuilt = waived = 0
+    proofs = load_waivers(args.equivalent)
+    killed = survived = unbuilt = waived = equivalent = 0
     problems = []
 
     for row in rows:
@@ -124,6 +126,9 @@ def main():
 
         if verdict == "KILLED":
             killed += 1
+        elif row["id"] in proofs:
+            equivalent += 1
+            verdict += f", proved equivalent: {proofs[row['id']]}"
         elif row["id"] in waivers:
             waived += 1
             verdict += f", waived: {waivers[row['id']]}"
@@ -133,8 +138,9 @@ def main():
         print(f"{row['id']} {verdict} by {row['test']} ({seconds:.0f} s) {row['file']}:{row['line']}", flush=True)
         shutil.rmtree(copy)
 
-    print(f"mutants: {killed} killed, {survived} survived, {waived} waived, {unbuilt} did not build")
-    print(f"{killed} passed, {len(problems)} failed")
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {waived} waived, {survived} survived, "
+          f"{unbuilt} did not build")
+    print(f"{killed + equivalent + waived} passed, {len(problems)} failed")
     return 1 if problems or len(waivers) > 2 else 0
 
 
