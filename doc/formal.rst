@@ -1,0 +1,152 @@
+Formal verification
+===================
+
+Five units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write and the gate on window starts. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation.
+
+A property that needs a choice, such as the descriptor or beat to follow, takes it from a free harness input, so the proof covers every choice. A proof is unbounded when PDR or k-induction closes it. Otherwise it is a bounded model check from reset, and the depth in cycles is given in the ``.sby`` file and in the tables below.
+
+Running the proofs
+------------------
+
+``make formal`` runs every proof in turn with SymbiYosys, in about three minutes on one core. Each proof has its work folder in ``build/formal/<unit>_<task>`` and its log in ``build/formal/<unit>_<task>.log``. The target prints a line as each proof starts and ends and closes with ``formal: N passed, M failed``. It fails when a proof fails, ends undecided or runs past its limit of 240 s, which you can change with ``FORMAL_LIMIT``. A failed proof leaves its trace in ``engine_0/trace.vcd`` of the work folder, and a failed induction step leaves ``trace_induct.vcd``.
+
+``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod`` and ``tbx_pkt`` with the checkers of the units that they contain, and nine top-level cases at 64 tones with every checker bound. A failed assertion fails the run, as in ``make test``.
+
+In both forms a property has the same name, with the prefix ``p_`` in the harness and ``a_`` in the checker.
+
+Results
+-------
+
+.. list-table:: Descriptor FIFO (``tbx_desc_fifo``, depth 4 as built, 2-bit payload)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Proof
+   * - ``level``
+     - the fill level equals pushes less pops and never exceeds the depth
+     - unbounded (PDR)
+   * - ``present``, ``order``
+     - a descriptor stays in the FIFO until its pop and leaves unchanged, after exactly the descriptors pushed before it
+     - unbounded (PDR)
+   * - ``next_first``
+     - ``next_first`` is the first bit of the descriptor behind the head
+     - unbounded (PDR)
+
+.. list-table:: Register file (``tbx_regs``, 64 tones)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Proof
+   * - ``no_response_unasked``, ``error_with_ready``
+     - ``pready`` only in an access phase, ``pslverr`` only with ``pready``
+     - unbounded (PDR)
+   * - ``register_no_wait``
+     - every access outside the tone table completes in its first access cycle
+     - unbounded (PDR)
+   * - ``table_wait_bound``
+     - a tone-table access waits at most 2T - 1 cycles (127 at 64 tones), behind the clear pass and then a staging pass of the same bank. A limit of 2T - 2 fails, so the bound is tight.
+     - unbounded (PDR)
+   * - ``rejected_no_command``, ``rejected_no_table_write``
+     - a write answered with ``pslverr`` issues no start or stop and writes no table entry
+     - unbounded (PDR)
+   * - ``rejected_keeps_state``, ``rejected_keeps_counters``
+     - after such a write every register holds its value and every counter only counts its own event, except in a cycle with a landing
+     - unbounded (k-induction, depth 4)
+   * - ``start_when_allowed``
+     - a start reaches the sequencer only while it reports ``start_allowed``
+     - unbounded (PDR)
+
+.. list-table:: Window sequencer (``tbx_time``, 64 tones)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Proof
+   * - ``allowed_not_stopping``, ``start_not_stopping``
+     - ``start_allowed`` is never set while stopping, so no start arrives while stopping
+     - unbounded (k-induction, depth 4)
+   * - ``state_legal``
+     - the state is never the unused encoding
+     - unbounded (k-induction, depth 4)
+
+.. list-table:: Frame builder (``tbx_pkt``, 16 tones, 12-beat frames)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Proof
+   * - ``held_valid``, ``held_beat``
+     - under backpressure ``tvalid`` stays set and ``tdata`` and ``tlast`` stay unchanged
+     - unbounded (k-induction, depth 4)
+   * - ``frame_whole``
+     - ``tlast`` is set on every twelfth beat and on no other
+     - bounded, 45 cycles
+   * - ``beat_owed``, ``frames_owed``
+     - no beat leaves without a taken frame, and at most two frames are owed
+     - bounded, 45 cycles
+   * - ``take_after_records``, ``store_room``
+     - no take while the records of the last one are due, and no write to a full frame store
+     - bounded, 45 cycles
+   * - ``beat_kept``, ``beat_order``, ``beat_last``
+     - a beat written to the frame store leaves after exactly the beats written before it, with its data and ``tlast`` unchanged
+     - bounded, 26 cycles
+   * - ``frame_bound``
+     - with ``tready`` held high, the last beat of a taken frame is accepted within T + 20 cycles of its take (36 at 16 tones). One cycle less fails, so the bound is tight.
+     - bounded, 70 cycles
+
+.. list-table:: Result hand-off (``tbx_demod`` with ``tbx_result_buf``, 16 tones)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Proof
+   * - ``drain_read_apart``, ``drain_owns_bank``, ``read_owns_bank``
+     - the drain writes only the filling bank and the reader reads only the taken bank, never the same one
+     - bounded, 300 cycles
+   * - ``offer_after_drain``
+     - ``frame_ready`` is set only for a bank whose drain has completed
+     - bounded, 300 cycles
+   * - ``finish_finds_bank``
+     - a window finish always finds a free bank
+     - bounded, 300 cycles
+   * - ``read_kept_0``, ``read_kept_1``
+     - a taken bank stays taken until the reader is done, so a drop never hits it
+     - bounded, 300 cycles
+   * - ``records_taken``, ``records_whole``
+     - records leave only for a taken frame, T of them with ``first`` and ``last`` in place
+     - bounded, 300 cycles
+
+In simulation the frame bound is checked for a frame whose take finds ``tready`` high, as long as it stays high. The FIFO and frame-store order is checked there for every entry and every beat against a reference copy.
+
+Environment
+-----------
+
+Every harness holds reset in the first cycle and releases it for good. The other assumptions follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Assumed
+   * - ``tbx_desc_fifo``
+     - no push to a full FIFO without a pop, no pop from an empty one
+   * - ``tbx_regs``
+     - an APB4 master (setup phase, then an access phase held with its request until ``pready``), a legal sequencer state, all other inputs free
+   * - ``tbx_time``
+     - a start only while ``start_allowed``, never with a stop, a delay of at least ``DELAY_MIN`` and legal window lengths
+   * - ``tbx_pkt``
+     - records 1 to 10 cycles after each take, T of them without a gap and with the header held, ``frame_ready`` and ``tready`` free
+   * - ``tbx_demod``
+     - window markers as the sequencer issues them (an abort only with a start, an end only in an open window, a descriptor for every start), windows of at least 48 channel samples, a take only of a waiting frame and only between frames
+
+The demodulator windows are far shorter than ``N_MIN``, so every legal length is covered. The data inputs of the demodulator are tied to zero because no property reads them. The descriptor FIFO carries a 2-bit tag and the first bit in place of a full descriptor, which it never looks into. The frame-store order check compares the low byte of each beat, because every bit takes the same path and the CRC in the top bits only slows the solver.
+
+Not proved
+----------
+
+- The frame builder's framing, order and completion bound are proved only to the depths given, which cover the first frame or two after reset. The PDR and k-induction attempts did not converge within the time limit.
+- The result hand-off is proved only to 300 cycles, three windows of the shortest length.
+- The limit of three descriptors in flight between the sequencer and the demodulators is not proved. It depends on the reference delay in ``tbx_tone``, which is outside these harnesses, and is checked in simulation by the overflow assertion of ``tbx_desc_fifo``.
+- The 1,024-tone build, data values (accumulator sums, CRC, frame contents) and reset in mid-operation are not covered by the proofs. The concurrent checkers see the 1,024-tone build in the unit testbenches of ``tbx_regs`` and ``tbx_pkt``, and a reset in mid-traffic in the case ``reset_mid_traffic``.

@@ -1,0 +1,36 @@
+# Formal proofs and their assertions in simulation
+
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_SVA_DIR := dv/formal/sva
+FORMAL_SVA_ALL := $(sort $(wildcard $(FORMAL_SVA_DIR)/*_sva.sv))
+
+# Checkers bound in each unit testbench
+FORMAL_SVA_regs := $(FORMAL_SVA_DIR)/tbx_regs_sva.sv $(FORMAL_SVA_DIR)/tbx_time_sva.sv
+FORMAL_SVA_demod := $(FORMAL_SVA_DIR)/tbx_demod_sva.sv $(FORMAL_SVA_DIR)/tbx_desc_fifo_sva.sv
+FORMAL_SVA_pkt := $(FORMAL_SVA_DIR)/tbx_pkt_sva.sv
+FORMAL_SVA_UNITS := regs demod pkt
+
+# Top-level cases that load the hand-off, the stream and the sequencer hardest
+FORMAL_SVA_CASES := start_back_to_back start_stop long_stall_drops stall_64 reset_mid_traffic \
+    apb_errors landing_swap_n_loopback swap_n_start_one_window restart_offsets
+
+.PHONY: formal formal-sva
+
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	FORMAL_BUILD=$(FORMAL_BUILD) bash dv/formal/prove.sh
+
+formal-sva: $(addprefix formal-sva-unit-,$(FORMAL_SVA_UNITS)) $(addprefix formal-sva-case-,$(FORMAL_SVA_CASES))
+	@echo "formal-sva: $(words $(FORMAL_SVA_UNITS)) unit and $(words $(FORMAL_SVA_CASES)) top-level runs passed"
+
+formal-sva-unit-%:
+	@mkdir -p $(FORMAL_BUILD)/sva/unit/$*
+	@echo "formal-sva: unit $* with $(notdir $(FORMAL_SVA_$*))"
+	@if [ -f dv/unit/$*/gen_vectors.py ]; then $(PYTHON) dv/unit/$*/gen_vectors.py --out $(FORMAL_BUILD)/sva/unit/$*; fi
+	$(SIM_RUN) -f dv/unit/$*/files.f $(FORMAL_SVA_$*) --top tb_$* +vectors=$(FORMAL_BUILD)/sva/unit/$*
+
+formal-sva-case-%:
+	@mkdir -p $(FORMAL_BUILD)/sva/cases/$*
+	@echo "formal-sva: case $* with every checker"
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json --out $(FORMAL_BUILD)/sva/cases/$*
+	$(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) $(FORMAL_SVA_ALL) --top tb_top +case=$(FORMAL_BUILD)/sva/cases/$*

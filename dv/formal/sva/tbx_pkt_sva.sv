@@ -1,0 +1,169 @@
+// Frame builder checks
+
+module tbx_pkt_sva
+  import tbx_pkg::*;
+#(
+    parameter int unsigned TONES = 64
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 frame_take,
+    input rec_t                 rec,
+    input axis_t                axis,
+    input logic                 tready,
+    input logic                 written,
+    input logic [AXIS_BITS-1:0] written_data,
+    input logic [15:0]          stored
+);
+
+  localparam int unsigned FRAME_BEATS = frame_beats(TONES);
+  localparam int unsigned BEAT_BITS = $clog2(FRAME_BEATS);
+  localparam int unsigned RECORD_LEAD = 10;
+  // Cycles after a take within which tready held high brings the tlast of its frame
+  localparam int unsigned FRAME_LIMIT = RECORD_LEAD + TONES + 10;
+  localparam int unsigned AGE_BITS = $clog2(FRAME_LIMIT + 2);
+  localparam int unsigned SCORE_BITS = $clog2(2 * FRAME_BEATS + 8);
+  localparam int unsigned SCORE_DEPTH = 1 << SCORE_BITS;
+
+  logic                 accept;
+  logic                 last_accept;
+  logic [BEAT_BITS-1:0] out_beat;
+  logic [BEAT_BITS-1:0] in_beat;
+  logic [1:0]           frames_open;
+  logic                 awaiting;
+  logic [AXIS_BITS-1:0] score_data [SCORE_DEPTH];
+  logic                 score_last [SCORE_DEPTH];
+  logic [SCORE_BITS-1:0] score_write;
+  logic [SCORE_BITS-1:0] score_read;
+  logic                 armed;
+  logic [1:0]           behind;
+  logic [AGE_BITS-1:0]  age;
+
+  assign accept      = axis.tvalid && tready;
+  assign last_accept = accept && axis.tlast;
+
+  // Count beats and frames owed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_beat    <= '0;
+      frames_open <= '0;
+      awaiting    <= 1'b0;
+    end else begin
+      if (accept) begin
+        out_beat <= axis.tlast ? '0 : out_beat + 1'b1;
+      end
+      frames_open <= frames_open + 2'(frame_take) - 2'(last_accept);
+      if (frame_take) begin
+        awaiting <= 1'b1;
+      end else if (rec.valid && rec.last) begin
+        awaiting <= 1'b0;
+      end
+    end
+  end
+
+  // Keep every beat written to the frame store until it leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      score_write <= '0;
+      score_read  <= '0;
+      in_beat     <= '0;
+    end else begin
+      if (written) begin
+        score_data[score_write] <= written_data;
+        score_last[score_write] <= in_beat == BEAT_BITS'(FRAME_BEATS - 1);
+        score_write             <= score_write + 1'b1;
+        in_beat <= (in_beat == BEAT_BITS'(FRAME_BEATS - 1)) ? '0 : in_beat + 1'b1;
+      end
+      if (accept) begin
+        score_read <= score_read + 1'b1;
+      end
+    end
+  end
+
+  // Age of the oldest frame taken while tready stays high
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed  <= 1'b0;
+      behind <= '0;
+      age    <= '0;
+    end else if (armed && !tready) begin
+      armed <= 1'b0;
+    end else if (!armed && frame_take && tready) begin
+      armed  <= 1'b1;
+      behind <= frames_open - 2'(last_accept);
+      age    <= '0;
+    end else if (armed) begin
+      if (age != '1) begin
+        age <= age + 1'b1;
+      end
+      if (last_accept) begin
+        if (behind == '0) begin
+          armed <= 1'b0;
+        end else begin
+          behind <= behind - 1'b1;
+        end
+      end
+    end
+  end
+
+  a_frame_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> axis.tlast == (out_beat == BEAT_BITS'(FRAME_BEATS - 1)))
+  else $error("tlast on beat %0d of a %0d-beat frame", out_beat, FRAME_BEATS);
+
+  a_beat_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> frames_open != '0)
+  else $error("beat without a taken frame");
+
+  a_frames_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) frames_open <= 2'd2)
+  else $error("more than two frames owed");
+
+  a_take_after_records :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_take |-> !awaiting)
+  else $error("take before the records of the last frame arrived");
+
+  a_store_room :
+  assert property (@(posedge clk) disable iff (!rst_n) written |-> 32'(stored) < FRAME_BEATS)
+  else $error("frame store written while full");
+
+  a_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) axis.tvalid && !tready |=> axis.tvalid)
+  else $error("tvalid dropped under backpressure");
+
+  a_held_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axis.tvalid && !tready |=> $stable(axis.tdata) && $stable(axis.tlast))
+  else $error("beat changed under backpressure");
+
+  a_beat_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> score_read != score_write)
+  else $error("beat leaves that was never written");
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> axis.tdata == score_data[score_read])
+  else $error("beat out of order, lost or duplicated");
+
+  a_beat_last :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> axis.tlast == score_last[score_read])
+  else $error("tlast moved on its way through the frame store");
+
+  a_frame_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> age < AGE_BITS'(FRAME_LIMIT))
+  else $error("frame not finished %0d cycles after its take", FRAME_LIMIT);
+
+endmodule
+
+bind tbx_pkt tbx_pkt_sva #(
+    .TONES(CFG.tones)
+) u_formal_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .frame_take  (frame_take),
+    .rec         (rec),
+    .axis        (axis),
+    .tready      (tready),
+    .written     (wr_valid_q),
+    .written_data(wr_data_q),
+    .stored      (16'(stored_q))
+);

@@ -1,0 +1,101 @@
+// Register file checks
+
+module tbx_regs_sva
+  import tbx_pkg::*;
+#(
+    parameter int unsigned TONES = 64,
+    parameter int unsigned COUNTERS = 7,
+    parameter int unsigned STATE_BITS = 1
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input apb_req_t                       apb_req,
+    input apb_rsp_t                       apb_rsp,
+    input logic                           start,
+    input logic                           stop,
+    input time_rsp_t                      time_rsp,
+    input logic                           host_write,
+    input logic [STATE_BITS-1:0]          state,
+    input logic [COUNTERS-1:0][31:0]      counter,
+    input logic [COUNTERS-1:0]            event_bits
+);
+
+  // Longest wait of a table access, behind the clear pass and then a staging pass of the same bank
+  localparam int unsigned WAIT_LIMIT = 2 * TONES - 1;
+
+  logic                      access;
+  logic                      table_space;
+  logic                      rejected_write;
+  logic [COUNTERS-1:0][31:0] counted;
+
+  assign access = apb_req.psel && apb_req.penable;
+  assign table_space = apb_req.paddr[15:14] == 2'b10;
+  assign rejected_write = apb_rsp.pready && apb_rsp.pslverr && apb_req.pwrite;
+
+  // Counters as the events alone leave them
+  always_comb begin
+    for (int index = 0; index < COUNTERS; index++) begin
+      counted[index] = (event_bits[index] && counter[index] != '1) ? counter[index] + 1'b1
+                                                                   : counter[index];
+    end
+  end
+
+  a_no_response_unasked :
+  assert property (@(posedge clk) apb_rsp.pready |-> access)
+  else $error("pready without an access phase");
+
+  a_error_with_ready :
+  assert property (@(posedge clk) apb_rsp.pslverr |-> apb_rsp.pready)
+  else $error("pslverr without pready");
+
+  a_register_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !table_space |-> apb_rsp.pready)
+  else $error("register access at 0x%04h waited", apb_req.paddr);
+
+  a_table_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> ##[0:WAIT_LIMIT] apb_rsp.pready)
+  else $error("table access at 0x%04h waited over %0d cycles", apb_req.paddr, WAIT_LIMIT);
+
+  a_rejected_no_command :
+  assert property (@(posedge clk) disable iff (!rst_n) rejected_write |-> !start && !stop)
+  else $error("rejected write issued a command");
+
+  a_rejected_no_table_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rejected_write |-> !host_write)
+  else $error("rejected write reached the tone table");
+
+  a_rejected_keeps_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rejected_write && !time_rsp.landed |=> state == $past(state))
+  else $error("rejected write changed a register");
+
+  a_rejected_keeps_counters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rejected_write && !time_rsp.landed |=> counter == $past(counted))
+  else $error("rejected write changed an event counter");
+
+  a_start_when_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> time_rsp.start_allowed)
+  else $error("start issued while not allowed");
+
+endmodule
+
+bind tbx_regs tbx_regs_sva #(
+    .TONES     (CFG.tones),
+    .COUNTERS  (COUNTERS),
+    .STATE_BITS($bits({n_next, n_pending, pending, pending_swap, pending_new_n, active_bank,
+                       stage_bank, delay, headroom_shift, fe_cfg, word0, count_high}))
+) u_formal_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .apb_req   (apb_req),
+    .apb_rsp   (apb_rsp),
+    .start     (time_req.start),
+    .stop      (time_req.stop),
+    .time_rsp  (time_rsp),
+    .host_write(host_en && host_we),
+    .state     ({n_next, n_pending, pending, pending_swap, pending_new_n, active_bank, stage_bank,
+                 delay, headroom_shift, fe_cfg, word0, count_high}),
+    .counter   ({counter[6], counter[5], counter[4], counter[3], counter[2], counter[1], counter[0]}),
+    .event_bits(event_bits)
+);

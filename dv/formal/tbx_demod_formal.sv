@@ -1,0 +1,199 @@
+// Result hand-off proof harness
+
+module tbx_demod_formal
+  import tbx_pkg::*;
+#(
+    parameter int unsigned TONES = 16
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start_in,
+    input logic       finish_in,
+    input logic       abort_in,
+    input logic       clip_in,
+    input desc_push_t desc_push,
+    input logic       frame_take
+);
+
+  localparam cfg_t CFG = '{tones: TONES, taps: 8, delay_depth: 256, desc_depth: 4};
+  localparam int unsigned DEPTH = CFG.desc_depth;
+  localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
+  localparam int unsigned TONE_BITS = $clog2(TONES);
+  // Shortest window of the proof, far below N_MIN, so every legal length is covered
+  localparam int unsigned WINDOW_MIN = 48;
+  localparam int unsigned SPAN_BITS = $clog2(WINDOW_MIN + 1);
+
+  typedef struct packed {
+    ref_sign_t [TONES-1:0] sign;
+    sideband_t             sideband;
+  } refs_t;
+
+  typedef enum logic [1:0] {
+    BANK_FREE = 2'd0,
+    BANK_FILL = 2'd1,
+    BANK_WAIT = 2'd2,
+    BANK_READ = 2'd3
+  } bank_state_e;
+
+  tick_t                tick;
+  refs_t                refs;
+  anly_out_t            anly;
+  logic                 frame_ready;
+  rec_t                 rec;
+  logic                 drop_event;
+  logic                 abort_event;
+  logic                 saturated_event;
+  logic                 started = 1'b0;
+  logic                 cs_first;
+  logic                 win_open;
+  logic [SPAN_BITS-1:0] span;
+  logic                 streaming;
+  logic [TONE_BITS-1:0] records;
+  logic [1:0]           drained;
+  logic [1:0]           last_read;
+  logic                 last_read_done;
+
+  tbx_demod #(
+      .CFG   (CFG),
+      .refs_t(refs_t)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tick           (tick),
+      .refs           (refs),
+      .anly           (anly),
+      .desc_push      (desc_push),
+      .frame_ready    (frame_ready),
+      .frame_take     (frame_take),
+      .rec            (rec),
+      .drop_event     (drop_event),
+      .abort_event    (abort_event),
+      .saturated_event(saturated_event)
+  );
+
+  // Reset once at the start
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // Two cycles per channel sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cs_first <= 1'b1;
+    else cs_first <= !cs_first;
+  end
+
+  // Leave the data free, it does not reach the properties
+  assign tick = '{count: '0, cs_first: cs_first, parity: 1'b0};
+  assign refs.sign = '0;
+  assign refs.sideband = '{clip: clip_in, abort_win: abort_in, start: start_in, finish: finish_in};
+  assign anly = '0;
+
+  // Markers as the sequencer issues them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_open <= 1'b0;
+      span     <= '0;
+    end else if (cs_first) begin
+      if (start_in) begin
+        win_open <= 1'b1;
+        span     <= SPAN_BITS'(1);
+      end else if (finish_in || abort_in) begin
+        win_open <= 1'b0;
+      end else if (win_open && span != SPAN_BITS'(WINDOW_MIN)) begin
+        span <= span + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!(finish_in && abort_in));
+      assume (!abort_in || start_in);
+      assume (!(finish_in || abort_in) || win_open);
+      assume (!finish_in || span == SPAN_BITS'(WINDOW_MIN));
+      assume (!start_in || !win_open || finish_in || abort_in);
+      assume (!(cs_first && (finish_in || abort_in)) || dut.desc_count != '0);
+      assume (!(cs_first && start_in) || dut.desc_count > COUNT_BITS'(finish_in || abort_in));
+      assume (!desc_push.push || dut.desc_count != COUNT_BITS'(DEPTH));
+    end
+  end
+
+  // Take only a waiting frame and only between frames
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streaming <= 1'b0;
+      records   <= '0;
+    end else begin
+      if (frame_take) begin
+        streaming <= 1'b1;
+      end else if (rec.valid && rec.last) begin
+        streaming <= 1'b0;
+      end
+      if (rec.valid) begin
+        records <= records + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) assume (!frame_take || (frame_ready && !streaming));
+  end
+
+  // Banks whose drain has completed since their last finish
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (dut.finish_step && dut.fill_bank == 1'(bank)) begin
+          drained[bank] <= 1'b0;
+        end else if (dut.drain_done && dut.u_result_buf.drain_bank_q == 1'(bank)) begin
+          drained[bank] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Banks being read in the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_read      <= '0;
+      last_read_done <= 1'b0;
+    end else begin
+      last_read[0]   <= dut.bank_state[0] == BANK_READ;
+      last_read[1]   <= dut.bank_state[1] == BANK_READ;
+      last_read_done <= dut.read_done;
+    end
+  end
+
+  // Properties
+  logic drain_active;
+  logic read_active;
+  logic drain_bank;
+  logic read_bank;
+
+  assign drain_active = dut.u_result_buf.drain_active;
+  assign read_active  = dut.u_result_buf.read_active;
+  assign drain_bank   = dut.u_result_buf.drain_bank_q;
+  assign read_bank    = dut.u_result_buf.read_bank_q;
+
+  always_comb begin
+    if (rst_n) begin
+      p_drain_read_apart : assert (!(drain_active && read_active) || drain_bank != read_bank);
+      p_drain_owns_bank : assert (!drain_active || dut.bank_state[drain_bank] == BANK_FILL);
+      p_read_owns_bank : assert (!read_active || dut.bank_state[read_bank] == BANK_READ);
+      p_offer_after_drain : assert (!frame_ready || drained[dut.wait_bank]);
+      p_finish_finds_bank : assert (!dut.finish_step || dut.bank_state[0] == BANK_FREE
+          || dut.bank_state[1] == BANK_FREE);
+      p_read_kept_0 : assert (!(last_read[0] && !last_read_done) || dut.bank_state[0] == BANK_READ);
+      p_read_kept_1 : assert (!(last_read[1] && !last_read_done) || dut.bank_state[1] == BANK_READ);
+      p_records_taken : assert (!rec.valid || streaming);
+      p_records_whole : assert (!rec.valid || (rec.first == (records == '0)
+          && rec.last == (records == TONE_BITS'(TONES - 1))));
+    end
+  end
+
+endmodule

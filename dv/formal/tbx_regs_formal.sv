@@ -1,0 +1,187 @@
+// Register file proof harness
+
+module tbx_regs_formal
+  import tbx_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input apb_req_t   apb_req,
+    input time_rsp_t  time_rsp,
+    input fe_status_t fe_status,
+    input events_t    events
+);
+
+  localparam cfg_t CFG = CFG_SMALL;
+  localparam int unsigned TONES = CFG.tones;
+  localparam int unsigned COUNTERS = 7;
+
+  // Longest wait of a table access, behind the clear pass and then a staging pass of the same bank.
+  // The bound is tight: 2 T - 2 fails.
+  localparam int unsigned WAIT_LIMIT = 2 * TONES - 1;
+  localparam int unsigned WAIT_BITS = $clog2(WAIT_LIMIT + 2);
+
+  apb_rsp_t                    apb_rsp;
+  time_req_t                   time_req;
+  stage_wr_t                   stage_wr;
+  tone_cfg_t                   tone_cfg;
+  logic      [HEADROOM_BITS-1:0] headroom;
+  fe_cfg_t                     fe_cfg;
+  logic                        started = 1'b0;
+  logic                        access;
+  logic                        table_space;
+  logic                        rejected_write;
+  apb_req_t                    last_req;
+  logic                        last_waiting;
+  logic                        last_setup;
+  logic      [WAIT_BITS-1:0]   waited;
+
+  tbx_regs #(
+      .CFG(CFG)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .apb_req  (apb_req),
+      .apb_rsp  (apb_rsp),
+      .time_req (time_req),
+      .time_rsp (time_rsp),
+      .stage_wr (stage_wr),
+      .tone_cfg (tone_cfg),
+      .headroom (headroom),
+      .fe_cfg   (fe_cfg),
+      .fe_status(fe_status),
+      .events   (events)
+  );
+
+  assign access = apb_req.psel && apb_req.penable;
+  assign table_space = apb_req.paddr[15:14] == 2'b10;
+  assign rejected_write = apb_rsp.pready && apb_rsp.pslverr && apb_req.pwrite;
+
+  // Reset once at the start
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // Keep the sequencer state legal
+  always_comb assume (time_rsp.state != seq_state_e'(2'd3));
+
+  // Follow the APB4 phases
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_setup   <= 1'b0;
+      last_waiting <= 1'b0;
+    end else begin
+      last_setup   <= apb_req.psel && !apb_req.penable;
+      last_waiting <= access && !apb_rsp.pready;
+    end
+  end
+
+  always_ff @(posedge clk) last_req <= apb_req;
+
+  always_comb begin
+    assume (!apb_req.penable || apb_req.psel);
+    if (!rst_n) begin
+      assume (!apb_req.psel);
+    end else if (last_setup || last_waiting) begin
+      assume (access);
+      assume (apb_req.paddr == last_req.paddr && apb_req.pwrite == last_req.pwrite);
+      assume (apb_req.pwdata == last_req.pwdata && apb_req.pstrb == last_req.pstrb);
+    end else begin
+      assume (!apb_req.penable);
+    end
+  end
+
+  // Count wait states of the current access
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited <= '0;
+    end else if (access && !apb_rsp.pready) begin
+      waited <= waited + 1'b1;
+    end else begin
+      waited <= '0;
+    end
+  end
+
+  // Snapshot of the state that a rejected write must leave alone
+  typedef struct packed {
+    logic [WINDOW_BITS-1:0]   n_next;
+    logic [WINDOW_BITS-1:0]   n_pending;
+    logic                     pending;
+    logic                     pending_swap;
+    logic                     pending_new_n;
+    logic                     active_bank;
+    logic                     stage_bank;
+    logic [DELAY_BITS-1:0]    delay;
+    logic [HEADROOM_BITS-1:0] headroom;
+    fe_cfg_t                  fe_cfg;
+    logic [31:0]              word0;
+    logic [31:0]              count_high;
+  } state_t;
+
+  state_t                  now;
+  state_t                  previous;
+  logic                    check_state;
+  logic [COUNTERS-1:0]     counter_kept;
+  logic [COUNTERS-1:0][31:0] counter_before;
+  logic [COUNTERS-1:0]     event_before;
+
+  assign now = '{
+          n_next: dut.n_next,
+          n_pending: dut.n_pending,
+          pending: dut.pending,
+          pending_swap: dut.pending_swap,
+          pending_new_n: dut.pending_new_n,
+          active_bank: dut.active_bank,
+          stage_bank: dut.stage_bank,
+          delay: dut.delay,
+          headroom: headroom,
+          fe_cfg: fe_cfg,
+          word0: dut.word0,
+          count_high: dut.count_high
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_state <= 1'b0;
+    end else begin
+      check_state <= rejected_write && !time_rsp.landed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    previous       <= now;
+    event_before <= dut.event_bits;
+    for (int index = 0; index < COUNTERS; index++) begin
+      counter_before[index] <= dut.counter[index];
+    end
+  end
+
+  // A counter after a rejected write only counts its event
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    assign counter_kept[index] = dut.counter[index] ==
+        ((event_before[index] && counter_before[index] != '1) ? counter_before[index] + 1'b1
+                                                               : counter_before[index]);
+  end
+
+  // Properties
+  always_comb begin
+    p_no_response_unasked : assert (!apb_rsp.pready || access);
+    p_error_with_ready : assert (!apb_rsp.pslverr || apb_rsp.pready);
+    if (rst_n) begin
+      p_register_no_wait : assert (!access || table_space || apb_rsp.pready);
+`ifdef CHECK_WAIT
+      p_table_wait_bound : assert (waited <= WAIT_BITS'(WAIT_LIMIT));
+`elsif CHECK_REJECTED
+      p_rejected_keeps_state : assert (!check_state || now == previous);
+      p_rejected_keeps_counters : assert (!check_state || counter_kept == '1);
+`else
+      p_rejected_no_command : assert (!rejected_write || !(time_req.start || time_req.stop));
+      p_rejected_no_table_write : assert (!rejected_write || !(dut.host_en && dut.host_we));
+      p_start_when_allowed : assert (!time_req.start || time_rsp.start_allowed);
+`endif
+    end
+  end
+
+endmodule

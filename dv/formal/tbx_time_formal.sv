@@ -1,0 +1,58 @@
+// Window sequencer proof harness
+
+module tbx_time_formal
+  import tbx_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input time_req_t req
+);
+
+  localparam cfg_t CFG = CFG_SMALL;
+
+  time_rsp_t  rsp;
+  tick_t      tick;
+  gen_ctl_t   gen_ctl;
+  desc_push_t desc_push;
+  logic       started = 1'b0;
+
+  tbx_time #(
+      .CFG(CFG)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (req),
+      .rsp      (rsp),
+      .tick     (tick),
+      .gen_ctl  (gen_ctl),
+      .desc_push(desc_push)
+  );
+
+  // Reset once at the start
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // Commands as the register file issues them
+  always_comb begin
+    if (rst_n) begin
+      assume (!req.start || rsp.start_allowed);
+      assume (!(req.start && req.stop));
+      assume (req.delay >= DELAY_BITS'(DELAY_MIN));
+      assume (req.n_pending >= WINDOW_BITS'(N_MIN) && !req.n_pending[0]);
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n) begin
+      p_allowed_not_stopping : assert (!rsp.start_allowed || rsp.state != SEQ_STOPPING);
+      p_start_not_stopping : assert (!req.start || rsp.state != SEQ_STOPPING);
+      p_state_legal : assert (rsp.state != seq_state_e'(2'd3));
+    end
+  end
+
+endmodule
