@@ -15,3 +15,7 @@ gold-nomatch counter_value
 gate-nomatch counter_value
 gold-nomatch rdata
 gate-nomatch rdata
+gold-nomatch fail
+gate-nomatch fail
+gold-nomatch counter_hit
+gate-nomatch counter_hit
