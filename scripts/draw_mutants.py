@@ -80,6 +80,7 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--seed", default="tabuaeran")
     parser.add_argument("--count", type=int, required=True, help="rows to add")
+    parser.add_argument("--kind", choices=["control", "datapath"], help="draw only this kind")
     parser.add_argument("units", nargs="+", help="unit=test:file,file,...")
     args = parser.parse_args()
 
@@ -101,6 +102,8 @@ def main():
 
     print(f"candidates: {len(pools['control'])} control, {len(pools['datapath'])} datapath")
     control_share = (args.count + 1) // 2
+    if args.kind:
+        control_share = args.count if args.kind == "control" else 0
     picked = shuffled(pools["control"], args.seed)[:control_share]
     picked += shuffled(pools["datapath"], args.seed)[:args.count - len(picked)]
     if len(picked) < args.count:
