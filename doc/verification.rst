@@ -249,6 +249,27 @@ Targets
      - the table ``dv/mutants/mutants.tsv``, each fault run against its test on a copy of the tree
      - ``make mutants``
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults in the RTL. ``scripts/draw_mutants.py`` draws their lines with ``shuf`` from every unit, splits them between control and datapath lines by keyword, and gives each line the first operator of a fixed list that applies (an inverted comparison, a loosened or tightened bound, a swapped logic or arithmetic operator, a flipped constant or a removed negation). The table was committed before any run. ``make mutants`` applies each fault to a copy of the tree, checks that both builds still compile, and runs the fault's test, which must fail. A fault that the compiler refuses does not count and leaves the table, and later draws only add rows.
+
+The first draw had 30 rows. Four of them did not compile (three part-selects and one index moved outside their arrays) and left the table, and four further draws added six rows, so the table holds 32 faults, 17 on control lines and 15 on datapath lines.
+
+.. list-table:: Mutant results (``make mutants``)
+   :header-rows: 1
+
+   * - Outcome
+     - Faults
+   * - caught by its test
+     - 27
+   * - proved equivalent to the design by eqy (``scripts/prove_mutant.py``)
+     - 3 (M04, M12, M34)
+   * - waived, with the reason in ``dv/mutants/waivers.txt``
+     - 2 (M10, M22)
+
+The equivalence proofs are run by hand, because each takes minutes, and ``dv/mutants/equivalent.txt`` records them. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+
 Not checked yet
 ---------------
 
