@@ -19,3 +19,14 @@ SYNTH_VERSION := gatesyn --version
 ROUTER_EXE := /usr/local/bin/laypnr
 ROUTER_VERSION := laypnr -version
 EQUIV_VERSION := eqcheck --version
+
+# Tools that CI needs on the machine
+CI_TOOLS := make python3 verilator verilator_coverage slang sby yosys poppy gatesyn
+
+.PHONY: tools-check
+tools-check:
+	@missing=0; for tool in $(CI_TOOLS); do \
+	  if ! command -v $$tool >/dev/null 2>&1; then echo "tools-check: missing $$tool"; missing=1; fi; \
+	done; \
+	if [ $$missing -ne 0 ]; then echo "tools-check: cannot run without the tools above"; exit 1; fi; \
+	echo "tools-check: every tool found"

@@ -1,0 +1,151 @@
+# Synthesis, layout, equivalence and gate-level targets
+
+# Leave the default goal to the including makefile
+flow_default_goal := $(.DEFAULT_GOAL)
+
+SYNTH_DIR := $(BUILD)/synth
+PNR_DIR := $(abspath $(BUILD)/pnr)
+EQUIV_DIR := $(BUILD)/equivalence
+GATE_DIR := $(SYNTH_DIR)/gate
+FLOW_THREADS ?= 4
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+
+SYNTH_TOOL := gatesyn
+EQUIV_TOOL := eqcheck
+
+# Units of tbx_top, laid out one by one at 64 tones
+PNR_UNITS ?= tbx_reset_sync tbx_qmon tbx_time tbx_csum tbx_adcfe tbx_regs tbx_pkt \
+             tbx_tone tbx_demod tbx_anly tbx_synth
+PNR_NETLIST := $(abspath $(SYNTH_DIR)/small/tbx_top.v)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
+           OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(FLOW_THREADS) \
+           SYNTH_NETLIST_FILES=$(PNR_NETLIST)
+
+.PHONY: synth synth-product synth-small pnr pnr-summary equivalence gate-sim gate-sim-routed
+
+# Synthesize both builds at the slow corner
+synth: synth-product synth-small
+
+synth-product:
+	@mkdir -p $(SYNTH_DIR)/product
+	THREADS=$(FLOW_THREADS) $(SYNTH_TOOL) tools/synth.tcl $(RTL_F) $(SYNTH_DIR)/product 2>&1 | tee $(SYNTH_DIR)/product/synth.log; \
+	  exit $${PIPESTATUS[0]}
+	@cat $(SYNTH_DIR)/product/summary.rpt
+
+synth-small:
+	@mkdir -p $(SYNTH_DIR)/small
+	THREADS=$(FLOW_THREADS) $(SYNTH_TOOL) tools/synth.tcl $(SMALL_F) $(SYNTH_DIR)/small keep stages 2>&1 | tee $(SYNTH_DIR)/small/synth.log; \
+	  exit $${PIPESTATUS[0]}
+	@cat $(SYNTH_DIR)/small/summary.rpt
+
+$(PNR_NETLIST):
+	$(MAKE) synth-small
+
+# Lay out every unit, then collect the results
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@$(MAKE) --no-print-directory pnr-summary
+
+# Start the flow from the gate netlist, skipping its own synthesis
+pnr-%: $(PNR_NETLIST)
+	@echo "pnr: $* from $(PNR_NETLIST)"
+	rm -rf $(foreach kind,results logs reports objects,$(PNR_DIR)/$(kind)/asap7/tbx/$*)
+	@mkdir -p $(PNR_DIR)/results/asap7/tbx/$* $(PNR_DIR)/logs/asap7/tbx/$*
+	cp $(PNR_NETLIST) $(PNR_DIR)/results/asap7/tbx/$*/1_2_yosys.v
+	cp syn/constraints.sdc $(PNR_DIR)/results/asap7/tbx/$*/1_2_yosys.sdc
+	$(PNR_FLOW) DESIGN_NAME=$* \
+	  -o $(PNR_DIR)/results/asap7/tbx/$*/1_2_yosys.v \
+	  -o $(PNR_DIR)/results/asap7/tbx/$*/1_2_yosys.sdc \
+	  $(PNR_DIR)/results/asap7/tbx/$*/6_final.v > $(PNR_DIR)/logs/asap7/tbx/$*/flow.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/logs/asap7/tbx/$*/flow.log; exit 1; }
+	@echo "pnr: $* routed"
+
+pnr-summary:
+	@$(PYTHON) scripts/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt
+
+# Join the routed units under the synthesized top
+ROUTED_NETLIST := $(PNR_DIR)/tbx_top_routed.v
+ROUTED_UNITS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/results/asap7/tbx/$(unit)/6_final.v)
+
+$(ROUTED_NETLIST): $(ROUTED_UNITS)
+	awk '/^module tbx_top\(/,/^endmodule/' $(PNR_NETLIST) > $@
+	cat $(ROUTED_UNITS) >> $@
+
+# Gate-level run of one top-level case, from unknown register values
+GATE_CASE ?= loopback_basic
+GATE_NETLIST ?= $(PNR_NETLIST)
+GATE_RUN ?= synth
+GATE_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+# The testbench sets CFG on tbx_top, so the netlist's top takes a parameter that it ignores
+gate-sim: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)
+	@echo "gate-sim: $(GATE_CASE) on $(GATE_NETLIST)"
+	sed 's/^module tbx_top(/module tbx_top #(parameter CFG = 0) (/' $(GATE_NETLIST) > $(GATE_DIR)/$(GATE_RUN)/tbx_top.v
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(GATE_CASE).json --out $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)
+	$(SIM) --threads $(FLOW_THREADS) --seed $(SEED) -nospecify +define+TBX_SMALL \
+	  rtl/tbx_pkg.sv rtl/tbx_proto_pkg.sv $(GATE_DIR)/$(GATE_RUN)/tbx_top.v $(GATE_CELLS) \
+	  -f $(MACROS_F) -f $(TB_F) dv/gate/tb_known_outputs.sv \
+	  --top tb_top +case=$(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE) 2>&1 | tee $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)/sim.log; \
+	  exit $${PIPESTATUS[0]}
+
+gate-sim-routed: $(ROUTED_NETLIST)
+	$(MAKE) --no-print-directory gate-sim GATE_NETLIST=$(ROUTED_NETLIST) GATE_RUN=routed
+
+# Equivalence of the 64-tone netlists against the RTL
+EQUIV_MACRO_LIBS = $(foreach macro,fakeram_32x46 fakeram7_64x256 fakeram7_256x256 fakeram_256x128 fakeram7_2048x39,\
+                     $(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+EQUIV_LIBS = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,\
+               $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$(group)) \
+             $(EQUIV_MACRO_LIBS)
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+.PHONY: equivalence-synth equivalence-routed
+equivalence: equivalence-synth equivalence-routed
+
+# Write the reference of the RTL and the job, then prove it; the checker wants its
+# inputs one folder below the folder it runs in.
+# golden_x is dont_care because the reference holds x in a memory read and a constant
+# (in/ref.findings), which the netlist may resolve to any value. control_rule is off because the checker pairs no register of the
+# reference with the last flop of the reset synchronizer, which drives every clear, so
+# pulses on the clears go unchecked.
+equivalence-synth: $(PNR_NETLIST)
+	@mkdir -p $(EQUIV_DIR)/synth/in
+	cp $(PNR_NETLIST) $(EQUIV_DIR)/synth/in/net.v
+	$(MAKE) --no-print-directory equivalence-run EQUIV_RUN=synth
+
+equivalence-routed: $(ROUTED_NETLIST)
+	@mkdir -p $(EQUIV_DIR)/routed/in
+	cp $(ROUTED_NETLIST) $(EQUIV_DIR)/routed/in/net.v
+	$(MAKE) --no-print-directory equivalence-run EQUIV_RUN=routed
+
+equivalence-run:
+	@echo "eqcheck: $(EQUIV_RUN) netlist against the RTL"
+	$(SYNTH_TOOL) ref --top tbx_top $(addprefix --lib ,$(EQUIV_MACRO_LIBS)) --threads $(FLOW_THREADS) \
+	  --findings $(EQUIV_DIR)/$(EQUIV_RUN)/in/ref.findings -o $(EQUIV_DIR)/$(EQUIV_RUN)/in/ref.v -f $(SMALL_F)
+	rm -rf $(EQUIV_DIR)/$(EQUIV_RUN)/in/stages
+	cp -r $(SYNTH_DIR)/small/stages $(EQUIV_DIR)/$(EQUIV_RUN)/in/stages
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: 'tbx_top'" \
+	  "verilog_design2_top: 'tbx_top'" \
+	  "liberty_files: ['$(subst $(space),'$(comma) ',$(strip $(EQUIV_LIBS)))']" \
+	  "mode: replace" \
+	  "golden_x: dont_care" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "control_rule: off" \
+	  "hints: ['in/stages']" \
+	  "threads: $(FLOW_THREADS)" \
+	  "budget_wall_s: 3600" \
+	  "report_json: report.json" \
+	  "log_file: eqcheck.log" > $(EQUIV_DIR)/$(EQUIV_RUN)/job.yaml
+	cd $(EQUIV_DIR)/$(EQUIV_RUN) && $(EQUIV_TOOL) --config job.yaml 2>&1 | tee run.log; exit $${PIPESTATUS[0]}
+
+.DEFAULT_GOAL := $(flow_default_goal)
