@@ -4,6 +4,8 @@ SHELL := /bin/bash
 BUILD := build
 PYTHON ?= python3
 
+.DEFAULT_GOAL := help
+
 include tools/tools.mk
 -include tools/flow.mk
 -include dv/coverage.mk
@@ -28,7 +30,8 @@ SLANG := slang --quiet
 .PHONY: help lint test elab model-test noise-floor mutants clean
 
 help:
-	@echo "targets: lint test elab mutants model-test noise-floor unit-<name> case-<name> clean"
+	@echo "targets: lint test elab coverage formal mutants model-test noise-floor unit-<name> case-<name> product-case-<name>"
+	@echo "release: synth pnr equivalence gate-sim"
 
 # Lint both shipped builds
 lint: lint-product lint-small

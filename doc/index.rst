@@ -9,6 +9,8 @@ Tabuaeran-FMUX is the readout engine for one feedline of superconducting resonat
    datapath
    interface
    verification
+   formal
+   implementation
    design_review
 
 Block diagram

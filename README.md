@@ -46,7 +46,11 @@ make lint test elab coverage formal mutants
 | `elab` | synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `coverage` | the same testbenches built with Verilator coverage, checked for 90% of RTL lines and branches and every cover point |
 | `formal` | SymbiYosys proofs of the FIFOs, hand-offs and sequencer (`doc/formal.rst`) |
-| `mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test | The file lists are `rtl/tbx.f` (1,024 tones) and `rtl/tbx_small.f` (64 tones). The tools that run each step, and their versions, are listed in `tools/README.rst`.
+| `mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test |
+
+The file lists are `rtl/tbx.f` (1,024 tones) and `rtl/tbx_small.f` (64 tones). The tools that run each step, and their versions, are listed in `tools/README.rst`.
+
+A release also runs `make synth pnr equivalence gate-sim`, outside CI. `make synth` synthesizes both builds, and `make pnr` lays out the 64-tone build unit by unit, every unit of `tbx_top` from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`). `doc/implementation.rst` gives the steps and their measured results.
 
 Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only to regenerate the prototype coefficients with `scripts/gen_prototype.py`.
 
