@@ -62,6 +62,10 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 | Output path, 1,024 tones, N = 1,024, 50% ready | no frame lost, last beat within 3,000 cycles of the window end | 21 frames, none lost; worst 1,769 cycles from the demodulators' window end and 2,279 from the generator's (D = 255) | `make product-case-output_latency_1024` |
 | Glitch monitor | 99% of glitches above 8 sigma flagged, at most 0.1% of clean samples | not measured: the monitor's statistics are not built | none |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
+| RTL coverage | 90% of lines and branches, every cover point | 100.0% of lines, 99.8% of branches, 12 of 12 cover points | `make coverage` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 27 of 32 caught, 3 proved equivalent, 2 waived | `make mutants` |
+| Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 25.1 ps (`tbx_anly`, WC), worst hold slack 0.6 ps (`tbx_anly`, BC) | `make pnr` |
+| Full-size synthesis at the slow corner | 450 MHz | 1,670,803 cells; the timing report before any repair shows -129.9 ps (an adder tree in `tbx_anly`), the synthesis layout estimate +21 ps | `make synth` |
 
 ## Known issues
 
@@ -70,3 +74,5 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 - The quality monitor's running statistics are not built. The monitor merges the window and saturation flags, and the glitch, substitution and warm-up bits are zero. The glitch-monitor target is therefore not met.
 - Headroom and front-end settings written while windows run take effect at an index the specification does not fix, and the windows they touch are not flagged.
 - The window flags cover every affected sample only when the reference delay is within 8 channel samples of the loop's actual delay.
+- The 1,024-tone build is synthesized and timed but not laid out. Its timing report before repair misses 450 MHz by up to 130 ps on adder trees in `tbx_anly`, `tbx_synth` and `tbx_demod_acc`, so full-size closure is not shown.
+- Layout runs unit by unit, so timing across unit borders rests on the port budgets of the constraint file. The equivalence checks of the 64-tone netlists pass with the clock and reset glitch rule off.
