@@ -124,18 +124,19 @@ def main():
         else:
             verdict = "SURVIVED"
 
+        note = ""
         if verdict == "KILLED":
             killed += 1
         elif row["id"] in proofs:
             equivalent += 1
-            verdict += f", proved equivalent: {proofs[row['id']]}"
+            note = f", proved equivalent: {proofs[row['id']]}"
         elif row["id"] in waivers:
             waived += 1
-            verdict += f", waived: {waivers[row['id']]}"
+            note = f", waived: {waivers[row['id']]}"
         else:
             survived += 1
             problems.append(row["id"])
-        print(f"{row['id']} {verdict} by {row['test']} ({seconds:.0f} s) {row['file']}:{row['line']}", flush=True)
+        print(f"{row['id']} {verdict} by {row['test']} ({seconds:.0f} s) {row['file']}:{row['line']}{note}", flush=True)
         shutil.rmtree(copy)
 
     print(f"mutants: {killed} killed, {equivalent} proved equivalent, {waived} waived, {survived} survived, "
