@@ -43,8 +43,8 @@ Review of the plan
    * - R6
      - A sweep step landed at the next window start instead of the K-th, and host writes to a shared table RAM stretched the staging pass past the shortest window.
      - medium
-     - One single-port RAM per table bank, staging has priority on its bank and the host's wait is bounded (T + 48 cycles). A sweep step is held until its K-th window start.
-     - The table part by ``unit-regs``. Not covered: the sweep sequencer is not built yet.
+     - One single-port RAM per table bank, staging has priority on its bank and the host's wait is bounded by 2T - 1 cycles. A sweep step is held until its K-th window start.
+     - The table part by ``unit-regs`` and the wait bound by ``make formal``. Not covered: the sweep sequencer is not built yet.
    * - R7
      - Chips whose resets were released a cycle apart started windows 4 converter samples apart, because the channel-sample phase ran from each chip's reset.
      - high

@@ -294,7 +294,7 @@ Entry k of bank b sits at 0x8000 + 0x2000 b + 8k, for k below the tone count. Ot
 
 The entry is one RAM word, so you write it as a pair. A write of word 0 is held in a register and completes at once. A write of word 1 writes the whole entry with the word 0 last written, and waits for the RAM. A read of either word reads the RAM and waits for it. A word 1 write completes in the first cycle in which its bank is free, and a read completes two cycles after it. Word 1 reads as zero outside its two fields. The rules for table writes below apply to both words, so a rejected word 0 write leaves the held word unchanged.
 
-You write the shadow bank, which is the bank that ``STATUS`` does not name as active, and you can read both. The staging pass has priority on the bank it reads. The pass holds that bank while it reads it, from the commit to cycle t_s + T - 1 (the datapath chapter defines t_s), and a table access to that bank waits until then, which takes at most T + 48 cycles. The clear pass after reset holds every table access for T cycles, so the first table access can complete in cycle T.
+You write the shadow bank, which is the bank that ``STATUS`` does not name as active, and you can read both. The staging pass has priority on the bank it reads. The pass holds that bank while it reads it, from the commit to cycle t_s + T - 1 (the datapath chapter defines t_s), and a table access to that bank waits until then. The clear pass after reset holds every table access for T cycles, so the first table access can complete in cycle T. A table access never waits more than 2T - 1 cycles. That longest wait happens right after reset, when a commit during the clear pass starts its staging pass as soon as the clear pass ends.
 
 Changes
 -------
