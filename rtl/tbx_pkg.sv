@@ -134,13 +134,13 @@ package tbx_pkg;
 
   // Staging write to the lane staged registers
   typedef struct packed {
-    logic                        valid;
-    logic [TONE_INDEX_BITS-1:0]  tone;
-    logic [PHASE_BITS-1:0]       wq;
-    logic [WINDOW_BITS-1:0]      wr;
-    logic [PHASE_BITS-1:0]       offset;
-    logic [AMP_BITS-1:0]         amp;
-    logic                        enable;
+    logic                       valid;
+    logic [TONE_INDEX_BITS-1:0] tone;
+    logic [PHASE_BITS-1:0]      wq;
+    logic [WINDOW_BITS-1:0]     wr;
+    logic [PHASE_BITS-1:0]      offset;
+    logic [AMP_BITS-1:0]        amp;
+    logic                       enable;
   } stage_wr_t;
 
   typedef struct packed {
@@ -187,13 +187,13 @@ package tbx_pkg;
 
   // Tone record stream
   typedef struct packed {
-    logic                     valid;
-    logic                     first;
-    logic                     last;
-    frame_hdr_t               hdr;
+    logic                       valid;
+    logic                       first;
+    logic                       last;
+    frame_hdr_t                 hdr;
     logic signed [ACC_BITS-1:0] i;
     logic signed [ACC_BITS-1:0] q;
-    logic [7:0]               flags;
+    logic [7:0]                 flags;
   } rec_t;
 
   // Sequencer requests and status

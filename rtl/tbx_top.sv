@@ -3,29 +3,29 @@
 module tbx_top
   import tbx_pkg::*;
 #(
-  parameter cfg_t CFG = CFG_BUILD
+    parameter cfg_t CFG = CFG_BUILD
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
-  input  logic                     psel,
-  input  logic                     penable,
-  input  logic                     pwrite,
-  input  logic [APB_ADDR_BITS-1:0] paddr,
-  input  logic [APB_DATA_BITS-1:0] pwdata,
-  input  logic [3:0]               pstrb,
-  input  logic [2:0]               pprot,
-  output logic [APB_DATA_BITS-1:0] prdata,
-  output logic                     pready,
-  output logic                     pslverr,
-  output conv_word_t               dac_data,
-  input  conv_word_t               adc_data,
-  input  logic [3:0]               adc_ovr,
-  output logic [AXIS_BITS-1:0]     axis_tdata,
-  output logic [AXIS_BYTES-1:0]    axis_tkeep,
-  output logic                     axis_tlast,
-  output logic                     axis_tvalid,
-  input  logic                     axis_tready,
-  input  logic                     pps
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           psel,
+    input  logic                           penable,
+    input  logic                           pwrite,
+    input  logic       [APB_ADDR_BITS-1:0] paddr,
+    input  logic       [APB_DATA_BITS-1:0] pwdata,
+    input  logic       [              3:0] pstrb,
+    input  logic       [              2:0] pprot,
+    output logic       [APB_DATA_BITS-1:0] prdata,
+    output logic                           pready,
+    output logic                           pslverr,
+    output conv_word_t                     dac_data,
+    input  conv_word_t                     adc_data,
+    input  logic       [              3:0] adc_ovr,
+    output logic       [    AXIS_BITS-1:0] axis_tdata,
+    output logic       [   AXIS_BYTES-1:0] axis_tkeep,
+    output logic                           axis_tlast,
+    output logic                           axis_tvalid,
+    input  logic                           axis_tready,
+    input  logic                           pps
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -39,221 +39,221 @@ module tbx_top
     sideband_t             sideband;
   } refs_t;
 
-  logic       rst_sync_n;
-  apb_req_t   apb_req;
-  apb_rsp_t   apb_rsp;
-  tick_t      tick;
-  gen_ctl_t   gen_ctl;
-  time_req_t  time_req;
-  time_rsp_t  time_rsp;
-  desc_push_t desc_push;
-  stage_wr_t  stage_wr;
-  tone_cfg_t  tone_cfg;
-  logic [HEADROOM_BITS-1:0] headroom;
-  fe_cfg_t    fe_cfg;
-  fe_status_t fe_status;
-  events_t    events;
-  lanes_t     lane_values;
-  refs_t      refs;
-  csum_out_t  csum_out;
-  synth_out_t synth_out;
-  fe_out_t    fe_out;
-  logic       fe_ovr_event;
-  anly_out_t  anly_out;
-  logic       frame_ready;
-  logic       frame_take;
-  rec_t       demod_rec;
-  rec_t       qmon_rec;
-  logic       drop_event;
-  logic       abort_event;
-  logic       saturated_event;
-  logic       frame_event;
-  axis_t      axis;
+  logic                           rst_sync_n;
+  apb_req_t                       apb_req;
+  apb_rsp_t                       apb_rsp;
+  tick_t                          tick;
+  gen_ctl_t                       gen_ctl;
+  time_req_t                      time_req;
+  time_rsp_t                      time_rsp;
+  desc_push_t                     desc_push;
+  stage_wr_t                      stage_wr;
+  tone_cfg_t                      tone_cfg;
+  logic       [HEADROOM_BITS-1:0] headroom;
+  fe_cfg_t                        fe_cfg;
+  fe_status_t                     fe_status;
+  events_t                        events;
+  lanes_t                         lane_values;
+  refs_t                          refs;
+  csum_out_t                      csum_out;
+  synth_out_t                     synth_out;
+  fe_out_t                        fe_out;
+  logic                           fe_ovr_event;
+  anly_out_t                      anly_out;
+  logic                           frame_ready;
+  logic                           frame_take;
+  rec_t                           demod_rec;
+  rec_t                           qmon_rec;
+  logic                           drop_event;
+  logic                           abort_event;
+  logic                           saturated_event;
+  logic                           frame_event;
+  axis_t                          axis;
 
   // Reset release
   tbx_reset_sync u_reset_sync (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .rst_sync_n(rst_sync_n)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
   );
 
   // Control
   assign apb_req = '{
-    psel: psel,
-    penable: penable,
-    pwrite: pwrite,
-    paddr: paddr,
-    pwdata: pwdata,
-    pstrb: pstrb,
-    pprot: pprot
-  };
-  assign prdata  = apb_rsp.prdata;
-  assign pready  = apb_rsp.pready;
+          psel: psel,
+          penable: penable,
+          pwrite: pwrite,
+          paddr: paddr,
+          pwdata: pwdata,
+          pstrb: pstrb,
+          pprot: pprot
+      };
+  assign prdata = apb_rsp.prdata;
+  assign pready = apb_rsp.pready;
   assign pslverr = apb_rsp.pslverr;
 
   assign events = '{
-    csum_clip: csum_out.clip_event,
-    synth_clip: synth_out.clip_event,
-    overrange: fe_ovr_event,
-    drop: drop_event,
-    win_abort: abort_event,
-    frame: frame_event,
-    saturated: saturated_event
-  };
+          csum_clip: csum_out.clip_event,
+          synth_clip: synth_out.clip_event,
+          overrange: fe_ovr_event,
+          drop: drop_event,
+          win_abort: abort_event,
+          frame: frame_event,
+          saturated: saturated_event
+      };
 
   tbx_regs #(
-    .CFG  (CFG),
-    .req_t(apb_req_t),
-    .rsp_t(apb_rsp_t)
+      .CFG  (CFG),
+      .req_t(apb_req_t),
+      .rsp_t(apb_rsp_t)
   ) u_regs (
-    .clk      (clk),
-    .rst_n    (rst_sync_n),
-    .apb_req  (apb_req),
-    .apb_rsp  (apb_rsp),
-    .time_req (time_req),
-    .time_rsp (time_rsp),
-    .stage_wr (stage_wr),
-    .tone_cfg (tone_cfg),
-    .headroom (headroom),
-    .fe_cfg   (fe_cfg),
-    .fe_status(fe_status),
-    .events   (events)
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .apb_req  (apb_req),
+      .apb_rsp  (apb_rsp),
+      .time_req (time_req),
+      .time_rsp (time_rsp),
+      .stage_wr (stage_wr),
+      .tone_cfg (tone_cfg),
+      .headroom (headroom),
+      .fe_cfg   (fe_cfg),
+      .fe_status(fe_status),
+      .events   (events)
   );
 
   tbx_time #(
-    .CFG  (CFG),
-    .req_t(time_req_t),
-    .rsp_t(time_rsp_t)
+      .CFG  (CFG),
+      .req_t(time_req_t),
+      .rsp_t(time_rsp_t)
   ) u_time (
-    .clk      (clk),
-    .rst_n    (rst_sync_n),
-    .req      (time_req),
-    .rsp      (time_rsp),
-    .tick     (tick),
-    .gen_ctl  (gen_ctl),
-    .desc_push(desc_push)
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .req      (time_req),
+      .rsp      (time_rsp),
+      .tick     (tick),
+      .gen_ctl  (gen_ctl),
+      .desc_push(desc_push)
   );
 
   // Excitation path
   tbx_tone #(
-    .CFG    (CFG),
-    .lanes_t(lanes_t),
-    .refs_t (refs_t)
+      .CFG    (CFG),
+      .lanes_t(lanes_t),
+      .refs_t (refs_t)
   ) u_tone (
-    .clk       (clk),
-    .rst_n     (rst_sync_n),
-    .tick      (tick),
-    .gen_ctl   (gen_ctl),
-    .stage_wr  (stage_wr),
-    .tone_cfg  (tone_cfg),
-    .csum_clip (csum_out.clip),
-    .synth_clip(synth_out.clip),
-    .lanes     (lane_values),
-    .refs      (refs)
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .tick      (tick),
+      .gen_ctl   (gen_ctl),
+      .stage_wr  (stage_wr),
+      .tone_cfg  (tone_cfg),
+      .csum_clip (csum_out.clip),
+      .synth_clip(synth_out.clip),
+      .lanes     (lane_values),
+      .refs      (refs)
   );
 
   tbx_csum #(
-    .CFG  (CFG),
-    .req_t(lanes_t),
-    .rsp_t(csum_out_t)
+      .CFG  (CFG),
+      .req_t(lanes_t),
+      .rsp_t(csum_out_t)
   ) u_csum (
-    .clk     (clk),
-    .rst_n   (rst_sync_n),
-    .tick    (tick),
-    .headroom(headroom),
-    .lanes   (lane_values),
-    .out     (csum_out)
+      .clk     (clk),
+      .rst_n   (rst_sync_n),
+      .tick    (tick),
+      .headroom(headroom),
+      .lanes   (lane_values),
+      .out     (csum_out)
   );
 
   tbx_synth #(
-    .CFG  (CFG),
-    .req_t(csum_out_t),
-    .rsp_t(synth_out_t)
+      .CFG  (CFG),
+      .req_t(csum_out_t),
+      .rsp_t(synth_out_t)
   ) u_synth (
-    .clk  (clk),
-    .rst_n(rst_sync_n),
-    .tick (tick),
-    .in   (csum_out),
-    .out  (synth_out)
+      .clk  (clk),
+      .rst_n(rst_sync_n),
+      .tick (tick),
+      .in   (csum_out),
+      .out  (synth_out)
   );
 
   assign dac_data = synth_out.dac;
 
   // Analysis path
   tbx_adcfe #(
-    .CFG  (CFG),
-    .req_t(fe_cfg_t),
-    .rsp_t(fe_out_t)
+      .CFG  (CFG),
+      .req_t(fe_cfg_t),
+      .rsp_t(fe_out_t)
   ) u_adcfe (
-    .clk      (clk),
-    .rst_n    (rst_sync_n),
-    .tick     (tick),
-    .cfg      (fe_cfg),
-    .adc      (adc_data),
-    .adc_ovr  (adc_ovr),
-    .loopback (synth_out.loopback),
-    .out      (fe_out),
-    .status   (fe_status),
-    .ovr_event(fe_ovr_event)
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .tick     (tick),
+      .cfg      (fe_cfg),
+      .adc      (adc_data),
+      .adc_ovr  (adc_ovr),
+      .loopback (synth_out.loopback),
+      .out      (fe_out),
+      .status   (fe_status),
+      .ovr_event(fe_ovr_event)
   );
 
   tbx_anly #(
-    .CFG  (CFG),
-    .req_t(fe_out_t),
-    .rsp_t(anly_out_t)
+      .CFG  (CFG),
+      .req_t(fe_out_t),
+      .rsp_t(anly_out_t)
   ) u_anly (
-    .clk  (clk),
-    .rst_n(rst_sync_n),
-    .tick (tick),
-    .in   (fe_out),
-    .out  (anly_out)
+      .clk  (clk),
+      .rst_n(rst_sync_n),
+      .tick (tick),
+      .in   (fe_out),
+      .out  (anly_out)
   );
 
   tbx_demod #(
-    .CFG   (CFG),
-    .refs_t(refs_t),
-    .req_t (anly_out_t),
-    .rsp_t (rec_t)
+      .CFG   (CFG),
+      .refs_t(refs_t),
+      .req_t (anly_out_t),
+      .rsp_t (rec_t)
   ) u_demod (
-    .clk            (clk),
-    .rst_n          (rst_sync_n),
-    .tick           (tick),
-    .refs           (refs),
-    .anly           (anly_out),
-    .desc_push      (desc_push),
-    .frame_ready    (frame_ready),
-    .frame_take     (frame_take),
-    .rec            (demod_rec),
-    .drop_event     (drop_event),
-    .abort_event    (abort_event),
-    .saturated_event(saturated_event)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .tick           (tick),
+      .refs           (refs),
+      .anly           (anly_out),
+      .desc_push      (desc_push),
+      .frame_ready    (frame_ready),
+      .frame_take     (frame_take),
+      .rec            (demod_rec),
+      .drop_event     (drop_event),
+      .abort_event    (abort_event),
+      .saturated_event(saturated_event)
   );
 
   // Output path
   tbx_qmon #(
-    .CFG  (CFG),
-    .req_t(rec_t),
-    .rsp_t(rec_t)
+      .CFG  (CFG),
+      .req_t(rec_t),
+      .rsp_t(rec_t)
   ) u_qmon (
-    .clk  (clk),
-    .rst_n(rst_sync_n),
-    .in   (demod_rec),
-    .out  (qmon_rec)
+      .clk  (clk),
+      .rst_n(rst_sync_n),
+      .in   (demod_rec),
+      .out  (qmon_rec)
   );
 
   tbx_pkt #(
-    .CFG  (CFG),
-    .req_t(rec_t),
-    .rsp_t(axis_t)
+      .CFG  (CFG),
+      .req_t(rec_t),
+      .rsp_t(axis_t)
   ) u_pkt (
-    .clk        (clk),
-    .rst_n      (rst_sync_n),
-    .frame_ready(frame_ready),
-    .frame_take (frame_take),
-    .rec        (qmon_rec),
-    .axis       (axis),
-    .tready     (axis_tready),
-    .frame_event(frame_event)
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .frame_ready(frame_ready),
+      .frame_take (frame_take),
+      .rec        (qmon_rec),
+      .axis       (axis),
+      .tready     (axis_tready),
+      .frame_event(frame_event)
   );
 
   assign axis_tdata  = axis.tdata;
@@ -278,8 +278,9 @@ module tbx_top
 
   // Answer every APB access with known signals
   a_apb_known :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
-                   (psel && penable) |-> !$isunknown({pready, pslverr}))
+  assert property (@(posedge clk) disable iff (!rst_sync_n) (psel && penable) |-> !$isunknown(
+      {pready, pslverr}
+  ))
   else $error("tbx_top: unknown APB response");
 `endif
 

@@ -7,6 +7,7 @@ reference model. Both files are generated; edit this script, not them.
 
 import argparse
 import pathlib
+import subprocess
 import sys
 
 import numpy as np
@@ -92,7 +93,9 @@ def main():
         print("FAIL: " + ", ".join(failed))
         return 1
 
-    write_package(args.root / "rtl" / "tbx_proto_pkg.sv", coeffs)
+    package_path = args.root / "rtl" / "tbx_proto_pkg.sv"
+    write_package(package_path, coeffs)
+    subprocess.run(["verible-verilog-format", "--inplace", str(package_path)], check=True)
     model_path = args.root / "dv" / "model" / "prototype.txt"
     model_path.parent.mkdir(parents=True, exist_ok=True)
     model_path.write_text(
