@@ -131,7 +131,7 @@ The output for index M, with its flag, reaches the demodulators as demodulator i
 Reference delay
 ---------------
 
-The reference signs of generator index g, and the sideband recorded with them, reach the demodulators at demodulator index j = g + D. D is the delay register, 28 to 255. 28 is the fixed pipeline latency of the loop (6 in the generator, 3 in the channel sum, 8 in the synthesis bank, 1 in the loopback tap and 10 in the front end and analysis bank). In digital loopback the two banks add a group delay of 16 channel samples, so D = 44 aligns the reference with the signal, and 44 is the reset value. Through external converters, add their delay in channel samples.
+The reference signs of generator index g, and the sideband recorded with them, reach the demodulators at demodulator index j = g + D. D is the delay register, 28 to 255. 28 is the fixed pipeline latency of the loop (6 in the generator, 3 in the channel sum, 8 in the synthesis bank, 1 in the loopback tap and 10 in the front end and analysis bank). In digital loopback the two banks add a group delay of 16 channel samples, so D = 44 aligns the reference with the signal, and 44 is the reset value. Through the ADC port the loopback tap's channel sample is not in the loop, so D = 43 plus the converters' delay in channel samples aligns it.
 
 The sideband recorded with generator index g holds four bits:
 

@@ -95,7 +95,7 @@ Every port is synchronous to ``clk``. Multi-lane words carry lane i in bits [32i
 Reset
 -----
 
-While ``rst_n`` is low, and for the two cycles of the synchronizer after it rises, the block is in reset. ``pready`` is then low, so an APB transfer waits and no port accepts a transfer while the logic behind it is in reset. ``axis_tvalid`` is low, ``dac_data`` is zero and ``adc_data`` is ignored. The block has one clock and one reset, so there is no partial reset.
+While ``rst_n`` is low, and for the two cycles of the synchronizer after it rises, the block is in reset. ``pready`` is then low, so an APB transfer waits and no port accepts a transfer while the logic behind it is in reset. ``axis_tvalid`` is low, ``dac_data`` is zero and ``adc_data`` is ignored. An APB transfer that has not completed when ``rst_n`` falls is lost, so repeat it after reset, and a frame in progress on AXI4-Stream is cut off. The block has one clock and one reset, so there is no partial reset.
 
 Reset clears every register, counter, pointer and state machine. The datapath registers are not reset, and the first window after reset therefore starts no earlier than generator index 64, as the datapath chapter states. After reset a clear pass writes every entry of both tone-table banks to zero, which is a disabled tone. Table accesses wait for it. Register accesses complete from the first cycle after reset.
 
@@ -111,7 +111,7 @@ When a request meets more than one rule, the first row of the table below that a
 
    * - Request
      - Error bit
-   * - unmapped address, write to a read-only register, or ``pstrb`` not all ones on a write
+   * - unmapped address, address not a multiple of 4, write to a read-only register, or ``pstrb`` not all ones on a write
      - ``ADDRESS``
    * - ``CONTROL`` with START and STOP together, or ``COMMIT`` with neither bit
      - ``VALUE_REJECTED``
