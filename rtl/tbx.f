@@ -4,6 +4,8 @@ rtl/tbx_ram_sp.sv
 rtl/tbx_reset_sync.sv
 rtl/tbx_desc_fifo.sv
 rtl/tbx_stage.sv
+rtl/tbx_mon_regs.sv
+rtl/tbx_pps_regs.sv
 rtl/tbx_regs.sv
 rtl/tbx_time.sv
 rtl/tbx_cordic.sv

@@ -14,6 +14,10 @@ module tbx_demod
     input  refs_t      refs,
     input  req_t       anly,
     input  desc_push_t desc_push,
+    // Discard at a counter load is not built yet.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  time_flush_t flush,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic       frame_ready,
     input  logic       frame_take,
     output rsp_t       rec,

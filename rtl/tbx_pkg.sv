@@ -203,15 +203,20 @@ package tbx_pkg;
     logic                   change_ready;
     logic                   change_new_n;
     logic [WINDOW_BITS-1:0] n_pending;
+    logic [SWEEP_BITS-1:0]  sweep_pending;
+    logic                   settings_ready;
     logic [DELAY_BITS-1:0]  delay;
   } time_req_t;
 
   typedef struct packed {
     seq_state_e             state;
     logic                   start_allowed;
+    logic                   win_start;
     logic                   landed;
+    logic                   settings_landed;
     logic [EPOCH_BITS-1:0]  epoch;
     logic [WINDOW_BITS-1:0] n_active;
+    logic [SWEEP_BITS-1:0]  sweep_active;
     logic [TIME_BITS-1:0]   count;
   } time_rsp_t;
 
@@ -284,6 +289,69 @@ package tbx_pkg;
     logic       clip;
     logic       clip_event;
   } synth_out_t;
+
+  // Error bits of the ERROR register
+  localparam int unsigned ERROR_BITS = 8;
+  localparam int unsigned ERR_N_ILLEGAL = 0;
+  localparam int unsigned ERR_COMMIT = 1;
+  localparam int unsigned ERR_START = 2;
+  localparam int unsigned ERR_TABLE = 3;
+  localparam int unsigned ERR_DELAY = 4;
+  localparam int unsigned ERR_VALUE = 5;
+  localparam int unsigned ERR_ADDRESS = 6;
+
+  // Register page of a unit, answered in the access cycle
+  localparam int unsigned PAGE_OFFSET_BITS = 7;
+
+  typedef struct packed {
+    logic                        access;
+    logic                        write;
+    logic [PAGE_OFFSET_BITS-1:0] offset;
+    logic [APB_DATA_BITS-1:0]    wdata;
+  } page_req_t;
+
+  typedef struct packed {
+    logic [APB_DATA_BITS-1:0] rdata;
+    logic [ERROR_BITS-1:0]    fail;
+  } page_rsp_t;
+
+  // Quality monitor settings and events
+  typedef struct packed {
+    logic       enable;
+    logic       substitute;
+    logic [3:0] k;
+    logic [3:0] mean_shift;
+    logic [3:0] var_shift;
+    logic [7:0] warmup;
+    logic [7:0] restart;
+  } mon_cfg_t;
+
+  typedef struct packed {logic glitch;} mon_events_t;
+
+  // PPS settings, status and the discard of windows at a counter load
+  typedef struct packed {
+    logic                 enable;
+    logic                 arm;
+    logic                 disarm;
+    logic [15:0]          min_width;
+    logic [31:0]          period;
+    logic [15:0]          tolerance;
+    logic [7:0]           miss_limit;
+    logic [TIME_BITS-1:0] load_time;
+  } pps_cfg_t;
+
+  typedef struct packed {
+    logic                 locked;
+    logic                 armed;
+    logic [TIME_BITS-1:0] capture;
+    logic                 qualified;
+    logic                 runt;
+    logic                 early;
+    logic                 missing;
+    logic                 discard;
+  } pps_status_t;
+
+  typedef struct packed {logic discard;} time_flush_t;
 
   // Frame length in beats
   function automatic int unsigned frame_beats(int unsigned tones);

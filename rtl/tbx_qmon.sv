@@ -7,10 +7,15 @@ module tbx_qmon
     parameter type  req_t = rec_t,
     parameter type  rsp_t = rec_t
 ) (
-    input  logic clk,
-    input  logic rst_n,
-    input  req_t in,
-    output rsp_t out
+    input  logic        clk,
+    input  logic        rst_n,
+    // The statistics are not built yet.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mon_cfg_t    cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  req_t        in,
+    output rsp_t        out,
+    output mon_events_t events
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -85,6 +90,8 @@ module tbx_qmon
     merge_q <= lookup_q;
     merge_q.flags <= merged_flags;
   end
+
+  assign events = '0;
 
   // Drive the record out
   always_comb begin

@@ -21,7 +21,11 @@ module tbx_regs
     output logic       [HEADROOM_BITS-1:0] headroom,
     output fe_cfg_t                        fe_cfg,
     input  fe_status_t                     fe_status,
-    input  events_t                        events
+    input  events_t                        events,
+    output mon_cfg_t                       mon_cfg,
+    input  mon_events_t                    mon_events,
+    output pps_cfg_t                       pps_cfg,
+    input  pps_status_t                    pps_status
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -29,7 +33,6 @@ module tbx_regs
   localparam int unsigned BANKS = 2;
   localparam int unsigned ENTRY_BITS = 2 * PHASE_BITS + AMP_BITS + 1;
   localparam int unsigned COUNTERS = 7;
-  localparam int unsigned ERRORS = 7;
   localparam logic [TONE_BITS-1:0] LAST_TONE = TONE_BITS'(TONES - 1);
 
   // Register offsets
@@ -79,14 +82,10 @@ module tbx_regs
   localparam int unsigned TABLE_WORD_BIT = 2;
   localparam int unsigned TABLE_TONE_FIELD = TABLE_BANK_BIT - TABLE_TONE_LSB;
 
-  // Error bits
-  localparam int unsigned ERR_N_ILLEGAL = 0;
-  localparam int unsigned ERR_COMMIT = 1;
-  localparam int unsigned ERR_START = 2;
-  localparam int unsigned ERR_TABLE = 3;
-  localparam int unsigned ERR_DELAY = 4;
-  localparam int unsigned ERR_VALUE = 5;
-  localparam int unsigned ERR_ADDRESS = 6;
+  // Unit register pages
+  localparam logic [APB_ADDR_BITS-1:0] ADDR_PAGES = 16'h0100;
+  localparam int unsigned PAGE_MON = 0;
+  localparam int unsigned PAGE_PPS = 1;
 
   typedef enum logic [1:0] {
     TABLE_IDLE,
@@ -126,11 +125,16 @@ module tbx_regs
   logic         [              2:0] counter_index;
   logic                             counter_hit;
   logic         [             31:0] counter_value;
+  logic                             page_region;
+  page_req_t                        mon_page_req;
+  page_rsp_t                        mon_page_rsp;
+  page_req_t                        pps_page_req;
+  page_rsp_t                        pps_page_rsp;
 
   // Response
   logic                             ready;
   logic         [APB_DATA_BITS-1:0] rdata;
-  logic         [       ERRORS-1:0] fail;
+  logic         [       ERROR_BITS-1:0] fail;
 
   // Accepted writes
   logic                             write_n_next;
@@ -148,7 +152,7 @@ module tbx_regs
   logic                             read_count_low;
 
   // Register state
-  logic         [       ERRORS-1:0] error_bits;
+  logic         [       ERROR_BITS-1:0] error_bits;
   logic         [  WINDOW_BITS-1:0] n_next;
   logic         [  WINDOW_BITS-1:0] n_pending;
   logic                             pending;
@@ -201,6 +205,8 @@ module tbx_regs
   assign table_word = address[TABLE_WORD_BIT];
   assign counter_index = address[4:2];
   assign counter_hit = (address[7:5] == ADDR_COUNTERS[7:5]) && (counter_index < 3'(COUNTERS));
+
+  assign page_region = (address[APB_ADDR_BITS-1:8] == ADDR_PAGES[APB_ADDR_BITS-1:8]);
 
   assign table_region = (address[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]
       == ADDR_TABLE[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]);
@@ -343,6 +349,14 @@ module tbx_regs
           fail[ERR_ADDRESS] = !counter_hit;
         end
       endcase
+    end else if (page_region) begin
+      if (address[PAGE_OFFSET_BITS] == 1'(PAGE_MON)) begin
+        rdata = mon_page_rsp.rdata;
+        fail  = mon_page_rsp.fail;
+      end else begin
+        rdata = pps_page_rsp.rdata;
+        fail  = pps_page_rsp.fail;
+      end
     end else if (table_hit && apb_req.pwrite) begin
       if (table_bank == active_bank || pending_swap) begin
         fail[ERR_TABLE] = 1'b1;
@@ -381,7 +395,7 @@ module tbx_regs
       error_bits <= '0;
     end else if (complete) begin
       if (write_error) begin
-        error_bits <= error_bits & ~wdata[ERRORS-1:0];
+        error_bits <= error_bits & ~wdata[ERROR_BITS-1:0];
       end else begin
         error_bits <= error_bits | fail;
       end
@@ -568,6 +582,45 @@ module tbx_regs
     );
   end
 
+  // Unit register pages
+  // A page sees the access only when the strobes are full, so it never writes on a rejected one.
+  always_comb begin
+    mon_page_req        = '0;
+    mon_page_req.write  = apb_req.pwrite;
+    mon_page_req.offset = address[PAGE_OFFSET_BITS-1:0];
+    mon_page_req.wdata  = wdata;
+    pps_page_req        = mon_page_req;
+    mon_page_req.access = access && page_region && (strobe_full || !apb_req.pwrite)
+        && address[PAGE_OFFSET_BITS] == 1'(PAGE_MON);
+    pps_page_req.access = access && page_region && (strobe_full || !apb_req.pwrite)
+        && address[PAGE_OFFSET_BITS] == 1'(PAGE_PPS);
+  end
+
+  tbx_mon_regs #(
+      .req_t(page_req_t),
+      .rsp_t(page_rsp_t)
+  ) u_mon_regs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (mon_page_req),
+      .rsp       (mon_page_rsp),
+      .mon_cfg   (mon_cfg),
+      .mon_events(mon_events)
+  );
+
+  tbx_pps_regs #(
+      .req_t(page_req_t),
+      .rsp_t(page_rsp_t)
+  ) u_pps_regs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (pps_page_req),
+      .rsp       (pps_page_rsp),
+      .time_rsp  (time_rsp),
+      .pps_cfg   (pps_cfg),
+      .pps_status(pps_status)
+  );
+
   // Staging pass
   assign stage_req.start  = complete && write_commit;
   assign stage_req.hold   = clear_busy;
@@ -592,6 +645,8 @@ module tbx_regs
   assign time_req.change_ready = stage_rsp.ready;
   assign time_req.change_new_n = pending_new_n;
   assign time_req.n_pending    = n_pending;
+  assign time_req.sweep_pending = '0;
+  assign time_req.settings_ready = 1'b0;
   assign time_req.delay        = delay;
 
   assign stage_wr              = stage_rsp.stage_wr;

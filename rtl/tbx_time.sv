@@ -15,8 +15,12 @@ module tbx_time
     input  req_t       req,
     output rsp_t       rsp,
     output tick_t      tick,
-    output gen_ctl_t   gen_ctl,
-    output desc_push_t desc_push
+    output gen_ctl_t    gen_ctl,
+    output desc_push_t  desc_push,
+    input  logic        pps,
+    input  pps_cfg_t    pps_cfg,
+    output pps_status_t pps_status,
+    output time_flush_t flush
 );
 
   localparam int unsigned HALF_BITS = TIME_BITS / 2;
@@ -40,6 +44,7 @@ module tbx_time
     logic                   run;
     logic                   win_start;
     logic                   land;
+    logic                   settle;
     logic                   finish;
     logic                   abort_win;
     logic                   first;
@@ -62,6 +67,9 @@ module tbx_time
   logic                               ready_held;
   logic                               ready_seen;
   logic                               ready_rise;
+  logic                               settings_held;
+  logic                               settings_seen;
+  logic                               settings_rise;
 
   // Plan state, one index ahead of the command lead
   logic                               plan_open;
@@ -70,6 +78,7 @@ module tbx_time
   logic                               plan_stop;
   logic                               plan_defer;
   logic                               plan_arm;
+  logic                               plan_settings;
   plan_t                              plan;
   plan_t                              plan_next;
   plan_t                              plan_mid;
@@ -84,6 +93,8 @@ module tbx_time
   logic                               plan_stop_now;
   logic                               plan_arm_now;
   logic                               plan_land;
+  logic                               plan_settings_now;
+  logic                               plan_settle;
   logic       [      WINDOW_BITS-1:0] plan_window;
   logic                               plan_late;
 
@@ -101,6 +112,9 @@ module tbx_time
   logic       [       EPOCH_BITS-1:0] epoch;
   logic       [      WINDOW_BITS-1:0] n_active;
   logic                               landed;
+  logic                               settings_landed;
+  logic                               win_start;
+  logic       [       SWEEP_BITS-1:0] sweep_active;
   desc_push_t                         push;
 
   // Advance the sample counter
@@ -136,6 +150,7 @@ module tbx_time
 
   // Gather commands and the rise of change_ready
   assign ready_rise = req.change_ready && !ready_seen;
+  assign settings_rise = req.settings_ready && !settings_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,11 +158,15 @@ module tbx_time
       stop_held  <= 1'b0;
       ready_held <= 1'b0;
       ready_seen <= 1'b0;
+      settings_held <= 1'b0;
+      settings_seen <= 1'b0;
     end else begin
       start_held <= (start_held && !cs_first) || req.start;
       stop_held  <= (stop_held && !cs_first) || (req.stop && state == SEQ_RUNNING);
       ready_held <= (ready_held && !cs_first) || ready_rise;
       ready_seen <= req.change_ready;
+      settings_held <= (settings_held && !cs_first) || settings_rise;
+      settings_seen <= req.settings_ready;
     end
   end
 
@@ -160,6 +179,8 @@ module tbx_time
   assign plan_stop_now = plan_stop || stop_held;
   assign plan_arm_now = plan_arm || ready_held;
   assign plan_land = plan_arm_now && (plan_start || (plan_boundary && !plan_stop_now));
+  assign plan_settings_now = plan_settings || settings_held;
+  assign plan_settle = plan_settings_now && (plan_start || (plan_boundary && !plan_stop_now));
   assign plan_window = (plan_land && req.change_new_n) ? req.n_pending : plan_n;
 
   always_comb begin
@@ -169,6 +190,7 @@ module tbx_time
       plan_next.run       = 1'b1;
       plan_next.win_start = 1'b1;
       plan_next.land      = plan_land;
+      plan_next.settle    = plan_settle;
       plan_next.finish    = plan_boundary;
       plan_next.abort_win = plan_open && !plan_boundary;
       plan_next.first     = 1'b1;
@@ -178,8 +200,9 @@ module tbx_time
       plan_next.run       = 1'b1;
       plan_next.win_start = 1'b1;
       plan_next.land      = plan_land;
+      plan_next.settle    = plan_settle;
       plan_next.finish    = 1'b1;
-      plan_next.first     = plan_land;
+      plan_next.first     = plan_land || plan_settle;
     end else begin
       plan_next.run = plan_open;
     end
@@ -193,6 +216,7 @@ module tbx_time
       plan_stop    <= 1'b0;
       plan_defer   <= 1'b0;
       plan_arm     <= 1'b0;
+      plan_settings <= 1'b0;
       stop_planned <= 1'b0;
       plan         <= '0;
       plan_mid     <= '0;
@@ -203,6 +227,7 @@ module tbx_time
         plan_open <= plan_next.run;
         plan_n    <= plan_window;
         plan_arm  <= plan_arm_now && !plan_land;
+        plan_settings <= plan_settings_now && !plan_settle;
         if (plan_next.win_start) begin
           plan_left <= plan_window - 1'b1;
         end else if (plan_open) begin
@@ -234,8 +259,13 @@ module tbx_time
       epoch         <= '0;
       n_active      <= WINDOW_BITS'(N_RESET);
       landed        <= 1'b0;
+      settings_landed <= 1'b0;
+      win_start     <= 1'b0;
+      sweep_active  <= '0;
     end else begin
       landed <= cs_first && plan_mid.land;
+      settings_landed <= cs_first && plan_mid.settle;
+      win_start <= cs_first && plan_mid.win_start;
       if (!cs_first) begin
         present.run              <= plan_last.run;
         present.win_start        <= plan_last.win_start;
@@ -245,6 +275,9 @@ module tbx_time
         present.marker.start     <= plan_last.win_start;
         present.marker.finish    <= plan_last.finish;
         present_first            <= plan_last.first;
+        if (plan_last.land) begin
+          sweep_active <= req.sweep_pending;
+        end
         if (plan_last.win_start) begin
           n_active <= plan_last.n;
           if (plan_last.first) begin
@@ -267,7 +300,7 @@ module tbx_time
         push.desc.epoch     <= epoch;
         push.desc.n         <= n_active;
         push.desc.timestamp <= tick.count;
-        push.desc.sweep     <= '0;
+        push.desc.sweep     <= sweep_active;
         push.desc.first     <= present_first;
       end
     end
@@ -329,10 +362,19 @@ module tbx_time
 
   assign rsp.state         = state;
   assign rsp.start_allowed = start_allowed;
+  assign rsp.win_start     = win_start;
   assign rsp.landed        = landed;
+  assign rsp.settings_landed = settings_landed;
+  assign rsp.sweep_active  = sweep_active;
   assign rsp.epoch         = epoch;
   assign rsp.n_active      = n_active;
   assign rsp.count         = tick.count;
+
+  // PPS is not qualified yet, so the port and its settings are unused
+  logic pps_unused;
+  assign pps_unused = ^{pps, pps_cfg};
+  assign pps_status = '0;
+  assign flush = '0;
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals
@@ -406,6 +448,10 @@ module tbx_time
   a_push_once :
   assert property (@(posedge clk) disable iff (checks_off) desc_push.push |=> !desc_push.push)
   else $error("tbx_time: descriptor pushed twice");
+
+  a_settle_at_start :
+  assert property (@(posedge clk) disable iff (checks_off) plan_last.settle |-> plan_last.win_start)
+  else $error("tbx_time: settings landing away from a start");
 
   a_landed_pulse :
   assert property (@(posedge clk) disable iff (checks_off) landed |=> !landed)

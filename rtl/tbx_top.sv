@@ -69,6 +69,11 @@ module tbx_top
   logic                           saturated_event;
   logic                           frame_event;
   axis_t                          axis;
+  mon_cfg_t                       mon_cfg;
+  mon_events_t                    mon_events;
+  pps_cfg_t                       pps_cfg;
+  pps_status_t                    pps_status;
+  time_flush_t                    time_flush;
 
   // Reset release
   tbx_reset_sync u_reset_sync (
@@ -116,8 +121,12 @@ module tbx_top
       .tone_cfg (tone_cfg),
       .headroom (headroom),
       .fe_cfg   (fe_cfg),
-      .fe_status(fe_status),
-      .events   (events)
+      .fe_status (fe_status),
+      .events    (events),
+      .mon_cfg   (mon_cfg),
+      .mon_events(mon_events),
+      .pps_cfg   (pps_cfg),
+      .pps_status(pps_status)
   );
 
   tbx_time #(
@@ -130,8 +139,12 @@ module tbx_top
       .req      (time_req),
       .rsp      (time_rsp),
       .tick     (tick),
-      .gen_ctl  (gen_ctl),
-      .desc_push(desc_push)
+      .gen_ctl   (gen_ctl),
+      .desc_push (desc_push),
+      .pps       (pps),
+      .pps_cfg   (pps_cfg),
+      .pps_status(pps_status),
+      .flush     (time_flush)
   );
 
   // Excitation path
@@ -221,6 +234,7 @@ module tbx_top
       .refs           (refs),
       .anly           (anly_out),
       .desc_push      (desc_push),
+      .flush          (time_flush),
       .frame_ready    (frame_ready),
       .frame_take     (frame_take),
       .rec            (demod_rec),
@@ -235,10 +249,12 @@ module tbx_top
       .req_t(rec_t),
       .rsp_t(rec_t)
   ) u_qmon (
-      .clk  (clk),
-      .rst_n(rst_sync_n),
-      .in   (demod_rec),
-      .out  (qmon_rec)
+      .clk   (clk),
+      .rst_n (rst_sync_n),
+      .cfg   (mon_cfg),
+      .in    (demod_rec),
+      .out   (qmon_rec),
+      .events(mon_events)
   );
 
   tbx_pkt #(
@@ -260,10 +276,6 @@ module tbx_top
   assign axis_tkeep  = axis.tkeep;
   assign axis_tlast  = axis.tlast;
   assign axis_tvalid = axis.tvalid;
-
-  // PPS qualification is not built yet, so the input is unused
-  logic pps_unused;
-  assign pps_unused = pps;
 
 `ifndef SYNTHESIS
   // Keep every beat full

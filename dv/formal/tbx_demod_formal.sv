@@ -63,6 +63,7 @@ module tbx_demod_formal
       .refs           (refs),
       .anly           (anly),
       .desc_push      (desc_push),
+      .flush          ('0),
       .frame_ready    (frame_ready),
       .frame_take     (frame_take),
       .rec            (rec),

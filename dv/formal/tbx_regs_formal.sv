@@ -8,7 +8,9 @@ module tbx_regs_formal
     input apb_req_t   apb_req,
     input time_rsp_t  time_rsp,
     input fe_status_t fe_status,
-    input events_t    events
+    input events_t    events,
+    input mon_events_t mon_events,
+    input pps_status_t pps_status
 );
 
   localparam cfg_t CFG = CFG_SMALL;
@@ -26,6 +28,8 @@ module tbx_regs_formal
   tone_cfg_t                   tone_cfg;
   logic      [HEADROOM_BITS-1:0] headroom;
   fe_cfg_t                     fe_cfg;
+  mon_cfg_t                    mon_cfg;
+  pps_cfg_t                    pps_cfg;
   logic                        started = 1'b0;
   logic                        access;
   logic                        table_space;
@@ -48,8 +52,12 @@ module tbx_regs_formal
       .tone_cfg (tone_cfg),
       .headroom (headroom),
       .fe_cfg   (fe_cfg),
-      .fe_status(fe_status),
-      .events   (events)
+      .fe_status (fe_status),
+      .events    (events),
+      .mon_cfg   (mon_cfg),
+      .mon_events(mon_events),
+      .pps_cfg   (pps_cfg),
+      .pps_status(pps_status)
   );
 
   assign access = apb_req.psel && apb_req.penable;

@@ -14,6 +14,8 @@ module tbx_time_formal
   tick_t      tick;
   gen_ctl_t   gen_ctl;
   desc_push_t desc_push;
+  pps_status_t pps_status;
+  time_flush_t flush;
   logic       started = 1'b0;
 
   tbx_time #(
@@ -24,8 +26,12 @@ module tbx_time_formal
       .req      (req),
       .rsp      (rsp),
       .tick     (tick),
-      .gen_ctl  (gen_ctl),
-      .desc_push(desc_push)
+      .gen_ctl   (gen_ctl),
+      .desc_push (desc_push),
+      .pps       (1'b0),
+      .pps_cfg   ('0),
+      .pps_status(pps_status),
+      .flush     (flush)
   );
 
   // Reset once at the start

@@ -77,6 +77,7 @@ module tb_demod;
       .refs           (refs),
       .anly           (anly),
       .desc_push      (desc_push),
+      .flush          ('0),
       .frame_ready    (frame_ready),
       .frame_take     (frame_take),
       .rec            (rec),

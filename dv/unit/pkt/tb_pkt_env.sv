@@ -40,6 +40,7 @@ module tb_pkt_env
   logic frame_take;
   rec_t demod_rec;
   rec_t qmon_rec;
+  mon_events_t mon_events;
   axis_t axis;
   logic tready;
   logic frame_event;
@@ -49,10 +50,12 @@ module tb_pkt_env
       .req_t(rec_t),
       .rsp_t(rec_t)
   ) u_qmon (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .in   (demod_rec),
-      .out  (qmon_rec)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   ('0),
+      .in    (demod_rec),
+      .out   (qmon_rec),
+      .events(mon_events)
   );
 
   tbx_pkt #(

@@ -125,6 +125,14 @@ module tb_regs_env
   write_t                         staged       [TONES];
   write_t                         active       [TONES];
 
+  // Unit pages and PPS
+  mon_cfg_t                       mon_cfg;
+  mon_events_t                    mon_events = '0;
+  pps_cfg_t                       pps_cfg;
+  pps_status_t                    pps_status;
+  time_flush_t                    time_flush;
+  logic                           pps = 1'b0;
+
   // Test model
   entry_t                         table_model  [    2] [TONES];
   longint                         epoch_model;
@@ -145,8 +153,12 @@ module tb_regs_env
       .tone_cfg (tone_cfg),
       .headroom (headroom),
       .fe_cfg   (fe_cfg),
-      .fe_status(fe_status),
-      .events   (events)
+      .fe_status (fe_status),
+      .events    (events),
+      .mon_cfg   (mon_cfg),
+      .mon_events(mon_events),
+      .pps_cfg   (pps_cfg),
+      .pps_status(pps_status)
   );
 
   tbx_time #(
@@ -159,8 +171,12 @@ module tb_regs_env
       .req      (time_req),
       .rsp      (time_rsp),
       .tick     (tick),
-      .gen_ctl  (gen_ctl),
-      .desc_push(desc_push)
+      .gen_ctl   (gen_ctl),
+      .desc_push (desc_push),
+      .pps       (pps),
+      .pps_cfg   (pps_cfg),
+      .pps_status(pps_status),
+      .flush     (time_flush)
   );
 
   // Count cycles from the first cycle after reset
