@@ -46,7 +46,7 @@ module tbx_pkt
   localparam logic [CRC_BITS-1:0] CRC_FINAL_XOR = 32'hFFFF_FFFF;
 
   // Cycles from a take to the first record, 8 in the demodulator and 2 in the monitor
-  localparam int unsigned RECORD_LEAD = 8 + 2;
+  localparam int unsigned RECORD_LEAD = 8 + LAT_QMON;
 
   typedef logic [AXIS_BITS-1:0] beat_t;
   typedef logic [CRC_BITS-1:0] crc_t;

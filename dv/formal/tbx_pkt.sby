@@ -1,6 +1,6 @@
 # Frame builder, 16 tones
 # Only the held task is unbounded (k-induction, depth 4). The other tasks are bounded model checks
-# from reset: stream to 45 cycles, order to 26 cycles and bound to 70 cycles.
+# from reset: stream to 45 cycles, order to 26 cycles and bound to 78 cycles.
 
 [tasks]
 stream
@@ -16,7 +16,7 @@ held: depth 4
 order: mode bmc
 order: depth 26
 bound: mode bmc
-bound: depth 70
+bound: depth 78
 
 [engines]
 stream: smtbmc bitwuzla

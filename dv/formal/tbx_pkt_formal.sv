@@ -21,7 +21,7 @@ module tbx_pkt_formal
   localparam int unsigned FRAME_BEATS = frame_beats(TONES);
   localparam int unsigned BEAT_BITS = $clog2(FRAME_BEATS);
   localparam int unsigned TONE_BITS = $clog2(TONES);
-  localparam int unsigned RECORD_LEAD = 10;
+  localparam int unsigned RECORD_LEAD = 8 + LAT_QMON;
   localparam int unsigned LEAD_BITS = $clog2(RECORD_LEAD + 1);
   localparam int unsigned LEVEL_BITS = $clog2(2 * FRAME_BEATS + 1);
 

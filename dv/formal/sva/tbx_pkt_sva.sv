@@ -18,7 +18,7 @@ module tbx_pkt_sva
 
   localparam int unsigned FRAME_BEATS = frame_beats(TONES);
   localparam int unsigned BEAT_BITS = $clog2(FRAME_BEATS);
-  localparam int unsigned RECORD_LEAD = 10;
+  localparam int unsigned RECORD_LEAD = 8 + LAT_QMON;
   // Cycles after a take within which tready held high brings the tlast of its frame
   localparam int unsigned FRAME_LIMIT = RECORD_LEAD + TONES + 10;
   localparam int unsigned AGE_BITS = $clog2(FRAME_LIMIT + 2);

@@ -115,7 +115,7 @@ def test_register_rejections():
            {"cycle": 18, "write": "CONTROL", "data": 3},
            {"cycle": 20, "write": "COMMIT", "data": 0},
            {"cycle": 22, "write": "EPOCH", "data": 1},
-           {"cycle": 24, "read": "0x0100"},
+           {"cycle": 24, "read": "0x010C"},
            {"cycle": 26, "read": "ERROR"},
            {"cycle": 28, "write": "ERROR", "data": 0x21},
            {"cycle": 30, "read": "ERROR"},

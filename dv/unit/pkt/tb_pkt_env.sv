@@ -17,7 +17,7 @@ module tb_pkt_env
   localparam int unsigned STALL_WINDOWS = 6;
   localparam int unsigned RESET_CYCLES = 5;
   localparam int unsigned MAX_TAKE_DELAY = 7;
-  localparam int unsigned QMON_LATENCY = 2;
+  localparam int unsigned QMON_LATENCY = 10;
   localparam int unsigned RANDOM_FRAMES = (TONES < 256) ? 12 : 5;
   localparam int unsigned LATENCY_LIMIT = 3000;
 

@@ -1,0 +1,144 @@
+# Quality monitor statistics
+from dataclasses import dataclass
+
+GLITCH = 1 << 4
+SUBSTITUTED = 1 << 5
+WARMING_UP = 1 << 6
+UNUSABLE = 0x0F
+INT32_MIN = -(1 << 31)
+INT32_MAX = (1 << 31) - 1
+MEAN_FRACTION = 8
+COUNT_MAX = 255
+
+CONTROL_RESET = 0
+SETTINGS_RESET = 0x08400445
+SETTINGS_MASK = 0xFFFF0FFF
+
+
+@dataclass(frozen=True)
+class Settings:
+    enable: bool = False
+    substitute: bool = False
+    k: int = 5
+    mean_shift: int = 4
+    var_shift: int = 4
+    warmup: int = 64
+    restart: int = 8
+
+    @classmethod
+    def from_registers(cls, control, settings):
+        return cls(bool(control & 1), bool(control & 2), settings & 15, (settings >> 4) & 15,
+                   (settings >> 8) & 15, (settings >> 16) & 255, (settings >> 24) & 255)
+
+
+def settings_rejected(value):
+    """A MON_SETTINGS write with k = 0 or W = 0 is rejected."""
+    return value & 15 == 0 or (value >> 16) & 255 == 0
+
+
+def sat32(value):
+    return min(max(value, INT32_MIN), INT32_MAX)
+
+
+@dataclass
+class Part:
+    mean: int = 0
+    variance: int = 0
+
+    def start(self, x):
+        self.mean = x << MEAN_FRACTION
+        self.variance = 0
+
+    def error(self, x):
+        d = sat32(x - (self.mean >> MEAN_FRACTION))
+        return d * d
+
+    def updated(self, x, error, settings):
+        mean = self.mean + (((x << MEAN_FRACTION) - self.mean) >> settings.mean_shift)
+        variance = self.variance + ((error - self.variance) >> settings.var_shift)
+        return mean, variance
+
+
+class ToneState:
+    def __init__(self):
+        self.fresh = True
+        self.parts = (Part(), Part())
+        self.warmup = 0
+        self.flagged = 0
+
+    def restart(self, values, settings):
+        for part, x in zip(self.parts, values):
+            part.start(x)
+        self.warmup = settings.warmup - 1
+        self.flagged = 0
+        self.fresh = False
+
+    def update(self, values, errors, settings):
+        for part, x, error in zip(self.parts, values, errors):
+            part.mean, part.variance = part.updated(x, error, settings)
+
+
+class QualityMonitor:
+    def __init__(self, tones):
+        self.tones = tones
+        self.state = [ToneState() for _ in range(tones)]
+        self.epoch = 0
+        self.epoch_valid = False
+
+    def frame(self, epoch, values_i, values_q, flags, settings):
+        """Process one frame's records in tone order. Returns I, Q, the merged flag bytes and the
+        number of glitch events."""
+        out_i = [int(value) for value in values_i]
+        out_q = [int(value) for value in values_q]
+        out_flags = [int(value) for value in flags]
+        if not settings.enable:
+            self.epoch_valid = False
+            return out_i, out_q, out_flags, 0
+
+        # Restart every tone on a new epoch
+        if not self.epoch_valid or epoch != self.epoch:
+            for state in self.state:
+                state.fresh = True
+        self.epoch = epoch
+        self.epoch_valid = True
+
+        events = 0
+        for tone in range(self.tones):
+            if out_flags[tone] & UNUSABLE:
+                continue
+            bits, substitute = self.record(self.state[tone], (out_i[tone], out_q[tone]), settings)
+            out_flags[tone] |= bits
+            if bits & GLITCH:
+                events += 1
+            if substitute is not None:
+                out_i[tone], out_q[tone] = substitute
+        return out_i, out_q, out_flags, events
+
+    def record(self, state, values, settings):
+        """Handle one usable record. Returns the flag bits and the substituted values or None."""
+        if state.fresh:
+            state.restart(values, settings)
+            return WARMING_UP, None
+        errors = [part.error(x) for part, x in zip(state.parts, values)]
+        if state.warmup > 0:
+            state.update(values, errors, settings)
+            state.warmup -= 1
+            return WARMING_UP, None
+
+        limit = settings.k * settings.k
+        flagged = any(error > limit * part.variance for part, error in zip(state.parts, errors))
+        if not flagged:
+            state.update(values, errors, settings)
+            state.flagged = 0
+            return 0, None
+
+        count = min(state.flagged + 1, COUNT_MAX)
+        if settings.restart and count >= settings.restart:
+            state.restart(values, settings)
+            return GLITCH | WARMING_UP, None
+        state.flagged = count
+        if settings.substitute:
+            means = tuple(part.mean >> MEAN_FRACTION for part in state.parts)
+            return GLITCH | SUBSTITUTED, means
+        return GLITCH, None
+

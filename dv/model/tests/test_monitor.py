@@ -1,0 +1,201 @@
+# Quality monitor arithmetic
+import numpy as np
+
+from tbx_model.case import prepare_case
+from tbx_model.control import REGISTERS
+from tbx_model.model import BlockModel
+from tbx_model.monitor import GLITCH, SUBSTITUTED, WARMING_UP, QualityMonitor, Settings
+
+SETTINGS = Settings(enable=True, substitute=True, k=2, mean_shift=1, var_shift=1, warmup=2, restart=0)
+
+
+def feed(monitor, values, settings, epoch=1, flags=0, q=None):
+    """Feed tone 0 of a one-tone monitor with one record a frame."""
+    results = []
+    for number, value in enumerate(values):
+        other = 0 if q is None else q[number]
+        out_i, out_q, out_flags, events = monitor.frame(epoch, [value], [other], [flags], settings)
+        results.append((out_i[0], out_q[0], out_flags[0], events))
+    return results
+
+
+def test_hand_worked_sequence():
+    print("monitor: hand-worked mean, variance and judgement")
+    monitor = QualityMonitor(1)
+    results = feed(monitor, [100, 104, 106, 120, 104], SETTINGS)
+    state = monitor.state[0]
+    part = state.parts[0]
+
+    # fresh start, one warm-up update, then judged records
+    assert results[0] == (100, 0, WARMING_UP, 0)
+    assert results[1] == (104, 0, WARMING_UP, 0)
+    assert results[2] == (106, 0, 0, 0)
+
+    # e = 256 exceeds 4 x 12, so the record is flagged and replaced by the mean 26624 >>> 8
+    assert results[3] == (104, 0, GLITCH | SUBSTITUTED, 1)
+    assert results[4] == (104, 0, 0, 0)
+    assert part.mean == 26624 and part.variance == 6 and state.flagged == 0
+
+
+def test_update_rounds_toward_minus_infinity():
+    print("monitor: arithmetic shifts of negative differences")
+    monitor = QualityMonitor(1)
+    settings = Settings(enable=True, k=15, mean_shift=3, var_shift=2, warmup=3)
+    feed(monitor, [-5, -7, 20], settings)
+    part = monitor.state[0].parts[0]
+    mean = -5 * 256
+    variance = 0
+    for x in (-7, 20):
+        d = x - (mean >> 8)
+        variance = variance + ((d * d - variance) >> 2)
+        mean = mean + ((x * 256 - mean) >> 3)
+    assert (part.mean, part.variance) == (mean, variance)
+
+    # -1344 >>> 8 is -6, so d = 26 for the last record
+    assert (part.mean, part.variance) == (-536, 169)
+
+
+def test_flag_uses_either_part_and_substitutes_both():
+    print("monitor: a flag on Q alone replaces I and Q")
+    monitor = QualityMonitor(1)
+    settings = Settings(enable=True, substitute=True, k=3, mean_shift=2, var_shift=2, warmup=4)
+    i_values = [10] * 6
+    q_values = [0, 4, 0, 4, 0, 400]
+    results = feed(monitor, i_values, settings, q=q_values)
+    out_i, out_q, flags, events = results[-1]
+    assert flags == GLITCH | SUBSTITUTED and events == 1
+    assert out_i == monitor.state[0].parts[0].mean >> 8
+    assert out_q == monitor.state[0].parts[1].mean >> 8
+
+    # without substitution the values pass unchanged
+    monitor = QualityMonitor(1)
+    results = feed(monitor, i_values, Settings(enable=True, k=3, mean_shift=2, var_shift=2, warmup=4), q=q_values)
+    assert results[-1] == (10, 400, GLITCH, 1)
+
+
+def test_zero_variance_flags_any_difference():
+    print("monitor: v = 0 flags every d other than 0")
+    monitor = QualityMonitor(1)
+    settings = Settings(enable=True, k=15, mean_shift=4, var_shift=4, warmup=1)
+    results = feed(monitor, [7, 7, 8], settings)
+    assert [flags for _, _, flags, _ in results] == [WARMING_UP, 0, GLITCH]
+
+
+def test_difference_saturates_to_32_bits():
+    print("monitor: d is saturated to 32 bits")
+    monitor = QualityMonitor(1)
+    settings = Settings(enable=True, k=1, mean_shift=15, var_shift=0, warmup=2)
+    low, high = -(1 << 31), (1 << 31) - 1
+    feed(monitor, [low, high], settings)
+    part = monitor.state[0].parts[0]
+    assert part.variance == high * high
+    assert part.mean == (low << 8) + (((high << 8) - (low << 8)) >> 15)
+
+
+def test_restart_after_consecutive_flags():
+    print("monitor: a lasting level shift restarts the tone after R flagged windows")
+    monitor = QualityMonitor(1)
+    settings = Settings(enable=True, substitute=True, k=5, mean_shift=3, var_shift=3, warmup=16, restart=3)
+    noise = np.round(np.random.default_rng(3).normal(0, 20, 120)).astype(int).tolist()
+    quiet = noise[:60]
+    shifted = [5000 + value for value in noise[60:]]
+    results = feed(monitor, quiet + shifted, settings)
+    assert all(flags == 0 for _, _, flags, _ in results[16:len(quiet)])
+    flags = [flags for _, _, flags, _ in results[len(quiet):]]
+    assert flags[:3] == [GLITCH | SUBSTITUTED, GLITCH | SUBSTITUTED, GLITCH | WARMING_UP]
+    assert flags[3:18] == [WARMING_UP] * 15
+    assert all(value == 0 for value in flags[18:])
+
+    # the restarting record and every later one pass unchanged
+    assert [out_i for out_i, _, _, _ in results[len(quiet) + 2:]] == shifted[2:]
+    assert sum(events for _, _, _, events in results) == 3
+
+
+def test_no_restart_when_count_is_zero():
+    print("monitor: R = 0 never restarts, and the flag count stops at 255")
+    monitor = QualityMonitor(1)
+    settings = Settings(enable=True, k=5, mean_shift=2, var_shift=2, warmup=4, restart=0)
+    results = feed(monitor, [0, 2] * 4 + [5000] * 300, settings)
+    assert all(flags == GLITCH for _, _, flags, _ in results[8:])
+    assert monitor.state[0].flagged == 255
+
+
+def test_epoch_change_and_disable_restart_every_tone():
+    print("monitor: a new epoch or a disabled frame makes every tone fresh")
+    monitor = QualityMonitor(2)
+    settings = Settings(enable=True, k=5, mean_shift=2, var_shift=2, warmup=2)
+    for epoch in (3, 3, 3):
+        _, _, flags, _ = monitor.frame(epoch, [1, 2], [3, 4], [0, 0], settings)
+    assert flags == [0, 0]
+    _, _, flags, _ = monitor.frame(5, [1, 2], [3, 4], [0, 0], settings)
+    assert flags == [WARMING_UP, WARMING_UP]
+    monitor.frame(5, [1, 2], [3, 4], [0, 0], settings)
+    _, _, flags, _ = monitor.frame(5, [1, 2], [3, 4], [0, 0], settings)
+    assert flags == [0, 0]
+
+    # a disabled frame passes unchanged and clears the epoch memory
+    out_i, out_q, flags, events = monitor.frame(5, [1, 2], [3, 4], [0, 8], Settings(enable=False))
+    assert (out_i, out_q, flags, events) == ([1, 2], [3, 4], [0, 8], 0)
+    _, _, flags, _ = monitor.frame(5, [1, 2], [3, 4], [0, 0], settings)
+    assert flags == [WARMING_UP, WARMING_UP]
+
+
+def test_unusable_records_leave_the_state():
+    print("monitor: records with bits 0 to 3 set change nothing")
+    settings = Settings(enable=True, substitute=True, k=2, mean_shift=1, var_shift=1, warmup=2)
+    monitor = QualityMonitor(1)
+    feed(monitor, [100, 104, 106], settings)
+    before = (monitor.state[0].parts[0].mean, monitor.state[0].parts[0].variance, monitor.state[0].warmup)
+    for bit in range(4):
+        out_i, out_q, flags, events = monitor.frame(1, [9999], [0], [1 << bit], settings)
+        assert (out_i[0], flags[0], events) == (9999, 1 << bit, 0)
+    assert (monitor.state[0].parts[0].mean, monitor.state[0].parts[0].variance, monitor.state[0].warmup) == before
+
+    # a fresh tone stays fresh through an unusable record
+    monitor = QualityMonitor(1)
+    monitor.frame(1, [5], [5], [4], settings)
+    assert monitor.state[0].fresh
+
+
+def test_registers_and_rejections():
+    print("monitor: register reset values, rejected settings and the glitch counter")
+    ops = [{"cycle": 0, "read": "MON_CONTROL"},
+           {"cycle": 2, "read": "MON_SETTINGS"},
+           {"cycle": 4, "write": "MON_SETTINGS", "data": 0x08400440},
+           {"cycle": 6, "write": "MON_SETTINGS", "data": 0x08000445},
+           {"cycle": 8, "write": "MON_SETTINGS", "data": "0xFF3FF2A7"},
+           {"cycle": 10, "read": "MON_SETTINGS"},
+           {"cycle": 12, "write": "MON_CONTROL", "data": "0xFFFFFFFF"},
+           {"cycle": 14, "read": "MON_CONTROL"},
+           {"cycle": 16, "read": "GLITCHES"},
+           {"cycle": 18, "read": "0x010C"},
+           {"cycle": 20, "read": "0x017C"},
+           {"cycle": 22, "read": "ERROR"}]
+    case = prepare_case({"tones": 64, "cycles": 400, "ops": ops})
+    model = BlockModel(case["tones"], case["cycles"], case["accesses"], case["converter"], progress=None).run()
+    accesses = model.control.accesses
+    assert [access.error for access in accesses] == [0, 0, 1, 1, 0, 0, 0, 0, 0, 1, 1, 0]
+    reads = [access.read_data for access in accesses if not access.write]
+    assert reads == [0, 0x08400445, 0xFF3F02A7, 3, 0, 0, 0, 0x60]
+    assert REGISTERS["GLITCHES"] == 0x108
+
+
+def test_frames_in_the_block_model():
+    print("monitor: frames of a loopback run carry the warm-up bits, then none")
+    length = 1024
+    ops = [{"cycle": 10, "write": "N_NEXT", "data": length},
+           {"cycle": 12, "write": "FE_CONTROL", "data": 1},
+           {"cycle": 14, "write": "MON_SETTINGS", "data": "0x08020445"},
+           {"cycle": 16, "write": "MON_CONTROL", "data": 3},
+           {"cycle": 1000, "write": "COMMIT", "data": 3},
+           {"cycle": 1300, "write": "CONTROL", "data": 1}]
+    case = prepare_case({"tones": 64, "cycles": 1300 + 2 * length * 7 + 400, "ops": ops,
+                         "tone_set": {"kind": "random", "bank": 1, "amp": 2, "n": length}})
+    model = BlockModel(case["tones"], case["cycles"], case["accesses"], case["converter"], progress=None).run()
+    flags = [np.unique(entry["monitor_flags"]).tolist() if "monitor_flags" in entry else None
+             for entry in model.completed]
+    print(f"  monitor flags by frame: {flags}")
+
+    # the first frame is unusable (reconfiguration), then W = 2 warm-up frames, then clean frames
+    assert flags[0] == [0] and flags[1] == [WARMING_UP] and flags[2] == [WARMING_UP]
+    assert all(value == [0] for value in flags[3:])

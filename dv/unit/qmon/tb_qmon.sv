@@ -1,0 +1,295 @@
+// Quality monitor unit testbench
+
+module tb_qmon;
+  import tbx_pkg::*;
+
+  localparam cfg_t CFG = CFG_SMALL;
+  localparam int unsigned TONES = CFG.tones;
+  localparam int DRAIN_CYCLES = 256;
+  localparam int MISMATCH_PRINTS = 20;
+  localparam int PROGRESS = 50000;
+  localparam int LATENCY = 10;
+  localparam int LOSS_LIMIT = LATENCY;
+
+  typedef struct {
+    logic     rst_n;
+    mon_cfg_t cfg;
+    rec_t     rec;
+  } stimulus_t;
+
+  typedef struct {
+    int   segment;
+    rec_t rec;
+    int   events;
+  } expected_t;
+
+  logic        clk;
+  // The assertions sample the reset that the flops take asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  logic        rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  mon_cfg_t    cfg;
+  rec_t        in;
+  rec_t        out;
+  mon_events_t events;
+
+  stimulus_t   stimulus[$];
+  expected_t   expected[$];
+  int          segment_first[$];
+  int          segment_events[$];
+  string       vectors;
+  int          received_file;
+
+  // Progress of the check
+  longint      cycle;
+  int          segment;
+  int          position;
+  int          sent_in_segment;
+  int          received_in_segment;
+  int          events_in_segment;
+  int          errors;
+  int          matched;
+  int          resets;
+  longint      edges;
+  longint      entered[$];
+
+  tbx_qmon #(
+      .CFG  (CFG),
+      .req_t(rec_t),
+      .rsp_t(rec_t)
+  ) dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg),
+      .in    (in),
+      .out   (out),
+      .events(events)
+  );
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Load the stimulus and the expected records
+  task automatic load_vectors();
+    int fd;
+    int items;
+    int line_number;
+    logic [31:0] value[21];
+
+    fd = $fopen({vectors, "/stimulus.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_qmon: cannot open %s/stimulus.txt", vectors);
+    line_number = 0;
+    while (!$feof(fd)) begin
+      stimulus_t entry;
+      logic [63:0] timestamp;
+      items = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+                      value[0], value[1], value[2], value[3], value[4], value[5], value[6], value[7],
+                      value[8], value[9], value[10], value[11], timestamp, value[13], value[14],
+                      value[15], value[16], value[17], value[18], value[19], value[20]);
+      if (items <= 0) break;
+      line_number++;
+      if (items != 21) $fatal(1, "tb_qmon: stimulus.txt line %0d has %0d fields", line_number, items);
+      entry.rst_n = value[0][0];
+      entry.cfg.enable = value[1][0];
+      entry.cfg.substitute = value[2][0];
+      entry.cfg.k = value[3][3:0];
+      entry.cfg.mean_shift = value[4][3:0];
+      entry.cfg.var_shift = value[5][3:0];
+      entry.cfg.warmup = value[6][7:0];
+      entry.cfg.restart = value[7][7:0];
+      entry.rec.valid = value[8][0];
+      entry.rec.first = value[9][0];
+      entry.rec.last = value[10][0];
+      entry.rec.hdr.seq = value[11];
+      entry.rec.hdr.timestamp = timestamp;
+      entry.rec.hdr.epoch = value[13];
+      entry.rec.hdr.n = value[14][15:0];
+      entry.rec.hdr.win_flags = value[15][7:0];
+      entry.rec.hdr.sweep = value[16][15:0];
+      entry.rec.hdr.first = value[17][0];
+      entry.rec.i = value[18];
+      entry.rec.q = value[19];
+      entry.rec.flags = value[20][7:0];
+      stimulus.push_back(entry);
+    end
+    $fclose(fd);
+
+    fd = $fopen({vectors, "/expected.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_qmon: cannot open %s/expected.txt", vectors);
+    line_number = 0;
+    while (!$feof(fd)) begin
+      expected_t entry;
+      logic [63:0] timestamp;
+      items = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+                      value[0], value[1], value[2], value[3], timestamp, value[5], value[6], value[7],
+                      value[8], value[9], value[10], value[11], value[12], value[13]);
+      if (items <= 0) break;
+      line_number++;
+      if (items != 14) $fatal(1, "tb_qmon: expected.txt line %0d has %0d fields", line_number, items);
+      entry.segment = int'(value[0]);
+      entry.rec.valid = 1'b1;
+      entry.rec.first = value[1][0];
+      entry.rec.last = value[2][0];
+      entry.rec.hdr.seq = value[3];
+      entry.rec.hdr.timestamp = timestamp;
+      entry.rec.hdr.epoch = value[5];
+      entry.rec.hdr.n = value[6][15:0];
+      entry.rec.hdr.win_flags = value[7][7:0];
+      entry.rec.hdr.sweep = value[8][15:0];
+      entry.rec.hdr.first = value[9][0];
+      entry.rec.i = value[10];
+      entry.rec.q = value[11];
+      entry.rec.flags = value[12][7:0];
+      entry.events = int'(value[13]);
+      while (segment_first.size() <= entry.segment) begin
+        segment_first.push_back(expected.size());
+        segment_events.push_back(0);
+      end
+      segment_events[entry.segment] += entry.events;
+      expected.push_back(entry);
+    end
+    $fclose(fd);
+    segment_first.push_back(expected.size());
+    $display("tb_qmon: %0d stimulus cycles, %0d expected records in %0d segments, %0d tones a frame",
+             stimulus.size(), expected.size(), segment_first.size() - 1, TONES);
+  endtask
+
+  // Report a fault
+  function automatic void fault(string message);
+    errors++;
+    if (errors <= MISMATCH_PRINTS) $display("ERROR tb_qmon: %s", message);
+  endfunction
+
+  // Describe a record
+  function automatic string describe(rec_t rec);
+    return $sformatf("seq %0d epoch %0d first %b last %b i %0d q %0d flags 0x%02h", rec.hdr.seq, rec.hdr.epoch,
+                     rec.first, rec.last, $signed(rec.i), $signed(rec.q), rec.flags);
+  endfunction
+
+  // Close a segment at a reset or at the end
+  function automatic void close_segment(bit final_segment);
+    int expected_count = (segment + 1 < segment_first.size()) ?
+        segment_first[segment + 1] - segment_first[segment] : 0;
+    int expected_events = (segment < segment_events.size()) ? segment_events[segment] : 0;
+    if (final_segment) begin
+      if (received_in_segment != expected_count)
+        fault($sformatf("segment %0d: %0d records received, %0d expected", segment, received_in_segment,
+                        expected_count));
+      if (events_in_segment != expected_events)
+        fault($sformatf("segment %0d: %0d glitch events, %0d expected", segment, events_in_segment,
+                        expected_events));
+    end else begin
+      if (sent_in_segment - received_in_segment > LOSS_LIMIT)
+        fault($sformatf("segment %0d: %0d records sent before the reset, only %0d came out", segment,
+                        sent_in_segment, received_in_segment));
+      if (events_in_segment > expected_events)
+        fault($sformatf("segment %0d: %0d glitch events before the reset, at most %0d expected", segment,
+                        events_in_segment, expected_events));
+    end
+    $display("tb_qmon: segment %0d closed, %0d records sent, %0d received, %0d glitch events", segment,
+             sent_in_segment, received_in_segment, events_in_segment);
+  endfunction
+
+  // Compare every output record in order
+  // A record driven in cycle c must be on the output in cycle c + 10.
+  always @(posedge clk) begin
+    int index;
+    edges++;
+    if (rst_n !== 1'b1) begin
+      entered.delete();
+      // A reset already low at time zero gives no falling edge, so some simulators clear the
+      // flops only at the first clock edge; check from the second edge on
+      if (edges > 1 && out.valid !== 1'b0) fault($sformatf("out.valid %b in reset, cycle %0d", out.valid, cycle));
+      if (edges > 1 && events.glitch !== 1'b0)
+        fault($sformatf("glitch event %b in reset, cycle %0d", events.glitch, cycle));
+    end else begin
+      if (out.valid === 1'bx || events.glitch === 1'bx)
+        fault($sformatf("unknown out.valid or glitch event in cycle %0d", cycle));
+      if (events.glitch === 1'b1) events_in_segment++;
+      if (in.valid === 1'b1) entered.push_back(edges);
+      if (out.valid === 1'b1) begin
+        if (entered.size() == 0) fault($sformatf("cycle %0d: record out with none in flight", cycle));
+        else if (edges - entered[0] != LATENCY)
+          fault($sformatf("cycle %0d: record out %0d cycles after it entered, expected %0d", cycle,
+                          edges - entered[0], LATENCY));
+        if (entered.size() > 0) void'(entered.pop_front());
+        index = segment_first[segment] + received_in_segment;
+        if (received_file != 0)
+          $fwrite(received_file, "%0d %0d %0d %0d %0d %0d %02h\n", segment, out.hdr.seq, out.hdr.epoch,
+                  out.first, $signed(out.i), $signed(out.q), out.flags);
+        if (segment + 1 >= segment_first.size() || index >= segment_first[segment + 1]) begin
+          fault($sformatf("cycle %0d: record beyond the %0d expected in segment %0d: %s", cycle,
+                          received_in_segment, segment, describe(out)));
+        end else if (out !== expected[index].rec) begin
+          fault($sformatf("cycle %0d: record %0d of segment %0d\n    expected %s\n    seen     %s", cycle,
+                          received_in_segment, segment, describe(expected[index].rec), describe(out)));
+          if (out.hdr !== expected[index].rec.hdr) $display("    the headers differ");
+        end else begin
+          matched++;
+        end
+        received_in_segment++;
+      end
+    end
+  end
+
+  // Drive the stimulus one line a cycle
+  initial begin
+    bit was_reset;
+    errors = 0;
+    edges = 0;
+    matched = 0;
+    resets = 0;
+    segment = 0;
+    sent_in_segment = 0;
+    received_in_segment = 0;
+    events_in_segment = 0;
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = ".";
+    load_vectors();
+    received_file = $fopen({vectors, "/received.txt"}, "w");
+
+    // Reset from power-up
+    cycle = 0;
+    in = '0;
+    cfg = stimulus.size() > 0 ? stimulus[0].cfg : '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    was_reset = 0;
+
+    foreach (stimulus[line]) begin
+      @(posedge clk);
+      #1;
+      cycle = line;
+      if (stimulus[line].rst_n == 1'b0 && !was_reset) begin
+        close_segment(0);
+        segment++;
+        resets++;
+        sent_in_segment = 0;
+        received_in_segment = 0;
+        events_in_segment = 0;
+      end
+      was_reset = !stimulus[line].rst_n;
+      rst_n = stimulus[line].rst_n;
+      cfg = stimulus[line].cfg;
+      in = stimulus[line].rec;
+      if (stimulus[line].rst_n && stimulus[line].rec.valid) sent_in_segment++;
+      if (line > 0 && line % PROGRESS == 0)
+        $display("tb_qmon: cycle %0d, %0d records matched, %0d faults", line, matched, errors);
+    end
+
+    // Drain the pipeline
+    @(posedge clk);
+    #1 in = '0;
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    close_segment(1);
+    if (received_file != 0) $fclose(received_file);
+    $display("tb_qmon: %0d records matched the model, %0d resets, %0d faults", matched, resets, errors);
+    if (errors != 0) $fatal(1, "tb_qmon: %0d faults", errors);
+    $display("PASS tb_qmon");
+    $finish;
+  end
+
+endmodule
