@@ -14,10 +14,7 @@ module tbx_demod
     input  refs_t      refs,
     input  req_t       anly,
     input  desc_push_t desc_push,
-    // Discard at a counter load is not built yet.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  time_flush_t flush,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic       frame_ready,
     input  logic       frame_take,
     output rsp_t       rec,
@@ -88,9 +85,13 @@ module tbx_demod
   logic                              drain_done;
   logic                              drain_saturated;
   logic                              read_done;
+  logic        [DESC_COUNT_BITS-1:0] discard_left;
+  logic                              discard_now;
 
   // Markers of this index, acted on in its first cycle
-  assign marker      = refs.sideband;
+  // After a counter load the sideband still in the loop belongs to the old phase, so it is held
+  // off until tbx_time releases it.
+  assign marker      = flush.hold ? '0 : refs.sideband;
   assign step        = tick.cs_first;
   assign ends        = marker.finish || marker.abort_win;
   assign finish_step = step && marker.finish;
@@ -107,11 +108,24 @@ module tbx_demod
       .clk(clk),
       .rst_n(rst_n),
       .push(desc_push),
-      .pop(step && ends),
+      .pop((step && ends) || discard_now),
       .head(desc_head),
       .next_first(next_first),
       .count(desc_count)
   );
+
+  // Pop the descriptors of the windows a counter load discards, one per cycle
+  assign discard_now = flush.discard ? (desc_count != '0) : (discard_left != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_left <= '0;
+    end else if (flush.discard) begin
+      discard_left <= desc_count - DESC_COUNT_BITS'(discard_now);
+    end else if (discard_now) begin
+      discard_left <= discard_left - 1'b1;
+    end
+  end
 
   // Window sequencing and flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,8 +142,12 @@ module tbx_demod
       close_clip      <= 1'b0;
       close_reconfig  <= 1'b0;
     end else begin
-      cmd_accumulate <= step && (marker.start || (win_open && !ends));
-      abort_event    <= abort_step;
+      // A load that shortens the channel sample to one cycle would put the accumulate step in
+      // a first cycle, so the sample before the load is not accumulated. Its window is
+      // discarded anyway.
+      cmd_accumulate <= step && (marker.start || (win_open && !ends)) && !flush.load
+          && !flush.discard;
+      abort_event    <= abort_step || discard_now;
 
       if (step) begin
         win_open <= marker.start || (win_open && !ends);
@@ -163,6 +181,14 @@ module tbx_demod
           close_reconfig <= close_reconfig || marker.abort_win;
         end
       end
+
+      // Drop the open window at a counter load and mark the one still closing
+      if (flush.discard) begin
+        win_open <= 1'b0;
+        if (close_left != '0) begin
+          close_reconfig <= 1'b1;
+        end
+      end
     end
   end
 
@@ -182,7 +208,8 @@ module tbx_demod
     if (flags_final) begin
       bank_hdr[pend_bank].win_flags[FLAG_OVERRANGE] <= close_overrange;
       bank_hdr[pend_bank].win_flags[FLAG_CLIP]      <= close_clip;
-      bank_hdr[pend_bank].win_flags[FLAG_RECONFIG]  <= close_reconfig || marker.abort_win;
+      bank_hdr[pend_bank].win_flags[FLAG_RECONFIG]  <= close_reconfig || marker.abort_win
+          || flush.discard;
     end
   end
 
@@ -380,6 +407,11 @@ module tbx_demod
       TONES
   )'(TONES - 1)))
   else $error("frame does not hold exactly TONES records");
+
+  a_discard_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (flush.discard || discard_left != '0) |-> !desc_push.push && flush.hold)
+  else $error("descriptor pushed while a counter load discards windows");
 
   a_records_only_after_take :
   assert property (@(posedge clk) disable iff (!rst_n) rec.valid |-> streaming)

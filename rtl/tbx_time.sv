@@ -10,11 +10,11 @@ module tbx_time
     parameter type  req_t = time_req_t,
     parameter type  rsp_t = time_rsp_t
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  req_t       req,
-    output rsp_t       rsp,
-    output tick_t      tick,
+    input  logic        clk,
+    input  logic        rst_n,
+    input  req_t        req,
+    output rsp_t        rsp,
+    output tick_t       tick,
     output gen_ctl_t    gen_ctl,
     output desc_push_t  desc_push,
     input  logic        pps,
@@ -38,6 +38,14 @@ module tbx_time
       SAMPLE_BITS_EARLY'(FIRST_START - PLAN_LEAD);
   localparam logic [GUARD_BITS-1:0] GUARD_AFTER_START = GUARD_BITS'(START_GUARD + 1);
   localparam logic [GUARD_BITS-1:0] STOP_AFTER_PLAN = GUARD_BITS'(START_GUARD + PLAN_LEAD);
+  localparam int unsigned PPS_START_LEAD = 64;
+  localparam int unsigned PPS_WAIT_BITS = 6;
+  localparam int unsigned LOAD_STEPS = 3;
+  localparam int unsigned HOLD_SPAN = 32;
+  localparam int unsigned HOLD_BITS = 9;
+  localparam logic [PPS_WAIT_BITS-1:0] PPS_PLAN_WAIT = PPS_WAIT_BITS'(PPS_START_LEAD - PLAN_LEAD);
+  localparam logic [GUARD_BITS-1:0] GUARD_AFTER_LOAD =
+      GUARD_BITS'(PPS_START_LEAD + START_GUARD + 1);
 
   // One planned generator index on its way to the lanes
   typedef struct packed {
@@ -52,74 +60,92 @@ module tbx_time
   } plan_t;
 
   // Time base
-  logic       [        HALF_BITS-1:0] count_low;
-  logic       [        HALF_BITS-1:0] count_high;
-  logic                               low_wraps;
-  logic                               cs_first;
-  logic                               parity;
+  logic        [        HALF_BITS-1:0] count_low;
+  logic        [        HALF_BITS-1:0] count_high;
+  logic                                low_wraps;
+  logic                                cs_first;
+  logic                                parity;
 
   // Channel samples since reset, saturating
-  logic       [SAMPLE_BITS_EARLY-1:0] sample_early;
+  logic        [SAMPLE_BITS_EARLY-1:0] sample_early;
 
   // Commands gathered over one channel sample
-  logic                               start_held;
-  logic                               stop_held;
-  logic                               ready_held;
-  logic                               ready_seen;
-  logic                               ready_rise;
-  logic                               settings_held;
-  logic                               settings_seen;
-  logic                               settings_rise;
+  logic                                start_held;
+  logic                                stop_held;
+  logic                                ready_held;
+  logic                                ready_seen;
+  logic                                ready_rise;
+  logic                                settings_held;
+  logic                                settings_seen;
+  logic                                settings_rise;
 
   // Plan state, one index ahead of the command lead
-  logic                               plan_open;
-  logic       [      WINDOW_BITS-1:0] plan_left;
-  logic       [      WINDOW_BITS-1:0] plan_n;
-  logic                               plan_stop;
-  logic                               plan_defer;
-  logic                               plan_arm;
-  logic                               plan_settings;
-  plan_t                              plan;
-  plan_t                              plan_next;
-  plan_t                              plan_mid;
-  plan_t                              plan_last;
-  gen_ctl_t                           present;
-  logic                               present_first;
-  logic                               stop_planned;
+  logic                                plan_open;
+  logic        [      WINDOW_BITS-1:0] plan_left;
+  logic        [      WINDOW_BITS-1:0] plan_n;
+  logic                                plan_stop;
+  logic                                plan_defer;
+  logic                                plan_arm;
+  logic                                plan_settings;
+  plan_t                               plan;
+  plan_t                               plan_next;
+  plan_t                               plan_mid;
+  plan_t                               plan_last;
+  gen_ctl_t                            present;
+  logic                                present_first;
+  logic                                stop_planned;
 
   // Plan decisions for the index being planned
-  logic                               plan_start;
-  logic                               plan_boundary;
-  logic                               plan_stop_now;
-  logic                               plan_arm_now;
-  logic                               plan_land;
-  logic                               plan_settings_now;
-  logic                               plan_settle;
-  logic       [      WINDOW_BITS-1:0] plan_window;
-  logic                               plan_late;
+  logic                                plan_start;
+  logic                                plan_boundary;
+  logic                                plan_stop_now;
+  logic                                plan_arm_now;
+  logic                                plan_land;
+  logic                                plan_settings_now;
+  logic                                plan_settle;
+  logic        [      WINDOW_BITS-1:0] plan_window;
+  logic                                plan_late;
 
   // Command state seen by the register file
-  seq_state_e                         state;
-  seq_state_e                         state_next;
-  logic       [       GUARD_BITS-1:0] guard;
-  logic       [       GUARD_BITS-1:0] guard_next;
-  logic       [       GUARD_BITS-1:0] guard_load;
-  logic       [       GUARD_BITS-1:0] stop_left;
-  logic                               stop_counting;
-  logic                               start_allowed;
+  seq_state_e                          state;
+  seq_state_e                          state_next;
+  logic        [       GUARD_BITS-1:0] guard;
+  logic        [       GUARD_BITS-1:0] guard_next;
+  logic        [       GUARD_BITS-1:0] guard_load;
+  logic        [       GUARD_BITS-1:0] stop_left;
+  logic                                stop_counting;
+  logic                                start_allowed;
+
+  // PPS qualifier, armed start and counter load
+  logic                                pps_accept;
+  pps_status_t                         qualifier;
+  logic                                armed;
+  logic                                armed_next;
+  logic                                take;
+  logic        [       LOAD_STEPS-1:0] take_q;
+  logic                                loading;
+  logic                                load_go;
+  logic                                load_next;
+  logic                                present_idle;
+  logic                                pps_wait;
+  logic        [    PPS_WAIT_BITS-1:0] pps_left;
+  logic                                pps_plan_now;
+  logic                                flush_discard;
+  logic        [        HOLD_BITS-1:0] flush_left;
 
   // Presented state
-  logic       [       EPOCH_BITS-1:0] epoch;
-  logic       [      WINDOW_BITS-1:0] n_active;
-  logic                               landed;
-  logic                               settings_landed;
-  logic                               win_start;
-  logic       [       SWEEP_BITS-1:0] sweep_active;
-  desc_push_t                         push;
+  logic        [       EPOCH_BITS-1:0] epoch;
+  logic        [       EPOCH_BITS-1:0] epoch_inc;
+  logic        [      WINDOW_BITS-1:0] n_active;
+  logic                                landed;
+  logic                                settings_landed;
+  logic                                win_start;
+  logic        [       SWEEP_BITS-1:0] sweep_active;
+  desc_push_t                          push;
 
   // Advance the sample counter
   // Step the high half in the cycle after the low half shows its last value. No add is then
-  // wider than 32 bits.
+  // wider than 32 bits. A load value is a multiple of 16, so it never sits at the last low value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_low    <= '0;
@@ -129,17 +155,25 @@ module tbx_time
       parity       <= 1'b0;
       sample_early <= '0;
     end else begin
-      count_low <= count_low + COUNT_STEP;
-      low_wraps <= (count_low == LOW_BEFORE_WRAP);
-      if (low_wraps) begin
-        count_high <= count_high + 1'b1;
-      end
-      cs_first <= !cs_first;
-      if (!cs_first) begin
-        parity <= !parity;
-        if (sample_early != SAMPLE_SATURATED) begin
-          sample_early <= sample_early + 1'b1;
+      if (load_go) begin
+        count_low  <= pps_cfg.load_time[HALF_BITS-1:0];
+        count_high <= pps_cfg.load_time[TIME_BITS-1:HALF_BITS];
+        low_wraps  <= 1'b0;
+        cs_first   <= 1'b1;
+        parity     <= 1'b0;
+      end else begin
+        count_low <= count_low + COUNT_STEP;
+        low_wraps <= (count_low == LOW_BEFORE_WRAP);
+        if (low_wraps) begin
+          count_high <= count_high + 1'b1;
         end
+        cs_first <= !cs_first;
+        if (!cs_first) begin
+          parity <= !parity;
+        end
+      end
+      if (!cs_first && sample_early != SAMPLE_SATURATED) begin
+        sample_early <= sample_early + 1'b1;
       end
     end
   end
@@ -155,14 +189,14 @@ module tbx_time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_held <= 1'b0;
-      stop_held  <= 1'b0;
+      stop_held <= 1'b0;
       ready_held <= 1'b0;
       ready_seen <= 1'b0;
       settings_held <= 1'b0;
       settings_seen <= 1'b0;
     end else begin
       start_held <= (start_held && !cs_first) || req.start;
-      stop_held  <= (stop_held && !cs_first) || (req.stop && state == SEQ_RUNNING);
+      stop_held <= (stop_held && !cs_first) || (req.stop && state == SEQ_RUNNING);
       ready_held <= (ready_held && !cs_first) || ready_rise;
       ready_seen <= req.change_ready;
       settings_held <= (settings_held && !cs_first) || settings_rise;
@@ -174,7 +208,9 @@ module tbx_time
   // The plan step runs in the first cycle of channel sample m for index m + 3, so it sees every
   // command of channel sample m - 1, whose decision index that is.
   assign plan_late = (sample_early >= FIRST_START_PLAN);
-  assign plan_start = (start_held && plan_late) || (plan_defer && sample_early == FIRST_START_PLAN);
+  assign pps_plan_now = pps_wait && (pps_left == '0);
+  assign plan_start = (start_held && plan_late) || (plan_defer && sample_early == FIRST_START_PLAN)
+      || pps_plan_now;
   assign plan_boundary = plan_open && (plan_left == '0);
   assign plan_stop_now = plan_stop || stop_held;
   assign plan_arm_now = plan_arm || ready_held;
@@ -210,17 +246,30 @@ module tbx_time
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plan_open    <= 1'b0;
-      plan_left    <= '0;
-      plan_n       <= WINDOW_BITS'(N_RESET);
-      plan_stop    <= 1'b0;
-      plan_defer   <= 1'b0;
-      plan_arm     <= 1'b0;
+      plan_open     <= 1'b0;
+      plan_left     <= '0;
+      plan_n        <= WINDOW_BITS'(N_RESET);
+      plan_stop     <= 1'b0;
+      plan_defer    <= 1'b0;
+      plan_arm      <= 1'b0;
       plan_settings <= 1'b0;
+      stop_planned  <= 1'b0;
+      plan          <= '0;
+      plan_mid      <= '0;
+      plan_last     <= '0;
+    end else if (load_go) begin
+      // Drop every plan not yet presented, and keep what it would have landed for the PPS start
+      plan_open <= 1'b0;
+      plan_left <= '0;
+      plan_stop <= (state_next == SEQ_STOPPING);
+      plan_defer <= 1'b0;
+      plan_arm <= plan_arm || ready_held || plan.land || plan_mid.land || plan_last.land;
+      plan_settings <= plan_settings || settings_held || plan.settle || plan_mid.settle
+          || plan_last.settle;
       stop_planned <= 1'b0;
-      plan         <= '0;
-      plan_mid     <= '0;
-      plan_last    <= '0;
+      plan <= '0;
+      plan_mid <= '0;
+      plan_last <= '0;
     end else begin
       stop_planned <= 1'b0;
       if (cs_first) begin
@@ -252,21 +301,33 @@ module tbx_time
   end
 
   // Present the plan for index g in both cycles of channel sample g
+  // Once a pulse has taken an armed start, indices not yet reported to the register file are
+  // presented as idle, so no landing is reported that the lanes never see.
+  assign present_idle = take_q[1] || take_q[2];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      present       <= '0;
-      present_first <= 1'b0;
-      epoch         <= '0;
-      n_active      <= WINDOW_BITS'(N_RESET);
-      landed        <= 1'b0;
+      present         <= '0;
+      present_first   <= 1'b0;
+      epoch           <= '0;
+      epoch_inc       <= EPOCH_BITS'(1);
+      n_active        <= WINDOW_BITS'(N_RESET);
+      landed          <= 1'b0;
       settings_landed <= 1'b0;
-      win_start     <= 1'b0;
-      sweep_active  <= '0;
+      win_start       <= 1'b0;
+      sweep_active    <= '0;
     end else begin
-      landed <= cs_first && plan_mid.land;
-      settings_landed <= cs_first && plan_mid.settle;
-      win_start <= cs_first && plan_mid.win_start;
-      if (!cs_first) begin
+      epoch_inc       <= epoch + 1'b1;
+      landed          <= cs_first && plan_mid.land && !loading;
+      settings_landed <= cs_first && plan_mid.settle && !loading;
+      win_start       <= cs_first && plan_mid.win_start && !loading;
+      if (load_go) begin
+        present       <= '0;
+        present_first <= 1'b0;
+      end else if (!cs_first && present_idle) begin
+        present       <= '0;
+        present_first <= 1'b0;
+      end else if (!cs_first) begin
         present.run              <= plan_last.run;
         present.win_start        <= plan_last.win_start;
         present.land             <= plan_last.land;
@@ -281,7 +342,7 @@ module tbx_time
         if (plan_last.win_start) begin
           n_active <= plan_last.n;
           if (plan_last.first) begin
-            epoch <= epoch + 1'b1;
+            epoch <= epoch_inc;
           end
         end
       end
@@ -325,7 +386,12 @@ module tbx_time
     if (!cs_first && guard != '0) begin
       guard_next = guard - 1'b1;
     end
-    if (req.start) begin
+    if (load_go) begin
+      guard_next = GUARD_BITS'(req.delay) + GUARD_AFTER_LOAD;
+    end
+    if (take) begin
+      state_next = SEQ_RUNNING;
+    end else if (req.start) begin
       state_next = SEQ_RUNNING;
       guard_next = cs_first ? guard_load : guard_load - 1'b1;
     end else if (req.stop && state == SEQ_RUNNING) begin
@@ -345,10 +411,14 @@ module tbx_time
       stop_counting <= 1'b0;
       start_allowed <= 1'b1;
     end else begin
-      state         <= state_next;
-      guard         <= guard_next;
-      start_allowed <= (state_next != SEQ_STOPPING) && (guard_next == '0);
-      if (stop_planned) begin
+      state <= state_next;
+      guard <= guard_next;
+      start_allowed <= (state_next != SEQ_STOPPING) && (guard_next == '0) && !armed_next
+          && !load_next;
+      if (load_go) begin
+        stop_counting <= 1'b0;
+        stop_left     <= '0;
+      end else if (stop_planned) begin
         stop_counting <= 1'b1;
         stop_left     <= GUARD_BITS'(req.delay) + STOP_AFTER_PLAN;
       end else if (!cs_first && stop_counting) begin
@@ -360,21 +430,98 @@ module tbx_time
     end
   end
 
-  assign rsp.state         = state;
-  assign rsp.start_allowed = start_allowed;
-  assign rsp.win_start     = win_start;
-  assign rsp.landed        = landed;
+  assign rsp.state           = state;
+  assign rsp.start_allowed   = start_allowed;
+  assign rsp.win_start       = win_start;
+  assign rsp.landed          = landed;
   assign rsp.settings_landed = settings_landed;
-  assign rsp.sweep_active  = sweep_active;
-  assign rsp.epoch         = epoch;
-  assign rsp.n_active      = n_active;
-  assign rsp.count         = tick.count;
+  assign rsp.sweep_active    = sweep_active;
+  assign rsp.epoch           = epoch;
+  assign rsp.n_active        = n_active;
+  assign rsp.count           = tick.count;
 
-  // PPS is not qualified yet, so the port and its settings are unused
-  logic pps_unused;
-  assign pps_unused = ^{pps, pps_cfg};
-  assign pps_status = '0;
-  assign flush = '0;
+  // Qualify the pulses
+  tbx_pps #(
+      .CFG  (CFG),
+      .req_t(pps_cfg_t),
+      .rsp_t(pps_status_t)
+  ) u_pps (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .pps   (pps),
+      .cfg   (pps_cfg),
+      .count (tick.count),
+      .load  (load_go),
+      .accept(pps_accept),
+      .status(qualifier)
+  );
+
+  // Arm a start and take it at the next qualified pulse
+  // A disarm or a stop in the cycle of the pulse wins, so the start is cancelled. The start stays
+  // armed until the load, which keeps the start gate and the load time off the pulse decision.
+  assign take = armed && !loading && pps_accept && !pps_cfg.disarm && !req.stop;
+
+  always_comb begin
+    armed_next = armed;
+    if (pps_cfg.arm) begin
+      armed_next = 1'b1;
+    end else if (load_go || ((pps_cfg.disarm || req.stop) && !loading)) begin
+      armed_next = 1'b0;
+    end
+  end
+
+  // Load the counter in the fourth cycle after the deciding cycle of the pulse
+  assign loading   = take_q != '0;
+  assign load_go   = take_q[LOAD_STEPS-1];
+  assign load_next = take_q[LOAD_STEPS-2:0] != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed  <= 1'b0;
+      take_q <= '0;
+    end else begin
+      armed  <= armed_next;
+      take_q <= {take_q[LOAD_STEPS-2:0], take};
+    end
+  end
+
+  // Plan the PPS start PPS_START_LEAD channel samples after the load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pps_wait <= 1'b0;
+      pps_left <= '0;
+    end else if (load_go) begin
+      pps_wait <= 1'b1;
+      pps_left <= PPS_PLAN_WAIT;
+    end else if (cs_first && pps_wait) begin
+      pps_wait <= !pps_plan_now;
+      pps_left <= pps_left - 1'b1;
+    end
+  end
+
+  // Discard the windows in flight and hold the sideband off until the old markers are gone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_discard <= 1'b0;
+      flush_left    <= '0;
+    end else begin
+      flush_discard <= load_go;
+      if (load_go) begin
+        flush_left <= HOLD_BITS'(req.delay) + HOLD_BITS'(HOLD_SPAN);
+      end else if (cs_first && flush_left != '0) begin
+        flush_left <= flush_left - 1'b1;
+      end
+    end
+  end
+
+  assign flush.load    = load_go;
+  assign flush.discard = flush_discard;
+  assign flush.hold    = flush_left != '0;
+
+  always_comb begin
+    pps_status       = qualifier;
+    pps_status.armed = armed;
+  end
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals
@@ -429,7 +576,9 @@ module tbx_time
   a_run_continues :
   assert property (@(posedge clk) disable iff (checks_off) (cs_first && $past(
       gen_ctl.run
-  ) && !gen_ctl.marker.finish && !gen_ctl.marker.abort_win) |-> gen_ctl.run)
+  ) && !gen_ctl.marker.finish && !gen_ctl.marker.abort_win && !loading && !$past(
+      load_go
+  )) |-> gen_ctl.run)
   else $error("tbx_time: window closed without a marker");
 
   a_open_needs_start :
@@ -467,11 +616,51 @@ module tbx_time
   else $error("tbx_time: illegal state");
 
   a_counter_step :
-  assert property (@(posedge clk) disable iff (checks_off)
-      (tick.count != '0) |-> (tick.count == $past(
+  assert property (@(posedge clk) disable iff (checks_off) (tick.count != '0 && !$past(
+      load_go
+  )) |-> (tick.count == $past(
       tick.count
   ) + TIME_BITS'(SAMPLES_PER_CYCLE)))
   else $error("tbx_time: counter step");
+
+  a_counter_load :
+  assert property (@(posedge clk) disable iff (checks_off) load_go |=> (tick.count == $past(
+      pps_cfg.load_time
+  )) && (tick.count[3:0] == '0))
+  else $error("tbx_time: counter load");
+
+  // Armed start
+  a_take_armed :
+  assert property (@(posedge clk) disable iff (checks_off) take |-> armed && !loading && !load_go)
+  else $error("tbx_time: start taken while not armed");
+
+  a_armed_blocks_start :
+  assert property (@(posedge clk) disable iff (checks_off) (armed || loading) |-> !start_allowed)
+  else $error("tbx_time: start allowed while a PPS start is armed or loading");
+
+  a_arm_when_allowed :
+  assert property (@(posedge clk) disable iff (checks_off) pps_cfg.arm |-> start_allowed)
+  else $error("tbx_time: arm while a start is not allowed");
+
+  a_load_idle :
+  assert property (@(posedge clk) disable iff (checks_off) load_go |=> !gen_ctl.run)
+  else $error("tbx_time: generator running after a load");
+
+  a_load_no_push :
+  assert property (@(posedge clk) disable iff (checks_off) load_go |=> !desc_push.push)
+  else $error("tbx_time: descriptor pushed in the load cycle");
+
+  a_load_not_stopping :
+  assert property (@(posedge clk) disable iff (checks_off) take |-> !stop_counting)
+  else $error("tbx_time: PPS start taken while stopping");
+
+  a_epoch_step :
+  assert property (@(posedge clk) disable iff (checks_off) (epoch != $past(
+      epoch
+  )) |-> (epoch == $past(
+      epoch
+  ) + 1'b1))
+  else $error("tbx_time: epoch stepped by other than one");
 
   a_phase_from_count :
   assert property (@(posedge clk) disable iff (checks_off)

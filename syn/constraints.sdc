@@ -10,6 +10,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Constrain every data port with separate minimum and maximum delays
+# pps is one of them on purpose. It is sampled by a single flop, so that chips fed the same pulse
+# see it in the same cycle, and it needs the same setup and hold as the data inputs.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs

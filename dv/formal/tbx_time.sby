@@ -8,10 +8,11 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS tbx_pkg.sv tbx_time.sv tbx_time_formal.sv --top tbx_time_formal
+read_slang -D SYNTHESIS tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_time_formal.sv --top tbx_time_formal
 prep -top tbx_time_formal
 
 [files]
 rtl/tbx_pkg.sv
+rtl/tbx_pps.sv
 rtl/tbx_time.sv
 dv/formal/tbx_time_formal.sv

@@ -5,7 +5,9 @@ module tbx_time_formal
 (
     input logic      clk,
     input logic      rst_n,
-    input time_req_t req
+    input time_req_t req,
+    input logic      pps,
+    input pps_cfg_t  pps_cfg
 );
 
   localparam cfg_t CFG = CFG_SMALL;
@@ -28,8 +30,8 @@ module tbx_time_formal
       .tick     (tick),
       .gen_ctl   (gen_ctl),
       .desc_push (desc_push),
-      .pps       (1'b0),
-      .pps_cfg   ('0),
+      .pps       (pps),
+      .pps_cfg   (pps_cfg),
       .pps_status(pps_status),
       .flush     (flush)
   );
@@ -49,6 +51,9 @@ module tbx_time_formal
       assume (!(req.start && req.stop));
       assume (req.delay >= DELAY_BITS'(DELAY_MIN));
       assume (req.n_pending >= WINDOW_BITS'(N_MIN) && !req.n_pending[0]);
+      assume (!pps_cfg.arm || rsp.start_allowed);
+      assume (!(pps_cfg.arm && pps_cfg.disarm));
+      assume (pps_cfg.load_time[3:0] == '0);
     end
   end
 
@@ -58,6 +63,7 @@ module tbx_time_formal
       p_allowed_not_stopping : assert (!rsp.start_allowed || rsp.state != SEQ_STOPPING);
       p_start_not_stopping : assert (!req.start || rsp.state != SEQ_STOPPING);
       p_state_legal : assert (rsp.state != seq_state_e'(2'd3));
+      p_armed_blocks_start : assert (!(pps_status.armed && rsp.start_allowed));
     end
   end
 

@@ -7,7 +7,8 @@ module tbx_time_sva
     input logic       rst_n,
     input logic       start,
     input seq_state_e state,
-    input logic       start_allowed
+    input logic       start_allowed,
+    input logic       armed
 );
 
   a_allowed_not_stopping :
@@ -22,6 +23,10 @@ module tbx_time_sva
   assert property (@(posedge clk) disable iff (!rst_n) state != seq_state_e'(2'd3))
   else $error("sequencer in an illegal state");
 
+  a_armed_blocks_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(armed && start_allowed))
+  else $error("start allowed while a PPS start is armed");
+
 endmodule
 
 bind tbx_time tbx_time_sva u_formal_sva (
@@ -29,5 +34,6 @@ bind tbx_time tbx_time_sva u_formal_sva (
     .rst_n        (rst_n),
     .start        (req.start),
     .state        (rsp.state),
-    .start_allowed(rsp.start_allowed)
+    .start_allowed(rsp.start_allowed),
+    .armed        (pps_status.armed)
 );

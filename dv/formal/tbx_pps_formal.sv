@@ -1,0 +1,203 @@
+// PPS qualifier proof harness
+
+module tbx_pps_formal
+  import tbx_pkg::*;
+#(
+    parameter int unsigned PERIOD = 24,
+    parameter int unsigned TOLERANCE = 4,
+    parameter int unsigned WIDTH = 2,
+    parameter int unsigned LOAD_BITS = 12
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 pps,
+    input logic                 enable,
+    input logic [         15:0] min_width,
+    input logic [         31:0] period,
+    input logic [         15:0] tolerance,
+    input logic [          7:0] miss_limit,
+    input logic                 load,
+    input logic [TIME_BITS-1:0] load_time
+);
+
+  localparam int unsigned HIGH_BITS = 17;
+  localparam int unsigned SETTLE = 3;
+
+  pps_cfg_t                    cfg;
+  pps_status_t                 status;
+  logic                        accept;
+  logic        [TIME_BITS-1:0] count;
+  logic                        started = 1'b0;
+  logic        [          1:0] settle = '0;
+  pps_cfg_t                    held;
+
+  // Settings fixed from reset, within a small period
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+    if (!started) held <= cfg;
+    if (rst_n && settle != 2'(SETTLE)) settle <= settle + 1'b1;
+  end
+
+  always_comb begin
+    cfg            = '0;
+    cfg.enable     = enable;
+    cfg.min_width  = min_width;
+    cfg.period     = period;
+    cfg.tolerance  = tolerance;
+    cfg.miss_limit = miss_limit;
+    cfg.load_time  = load_time;
+    if (!started) assume (!rst_n);
+    else assume (rst_n);
+    assume (period == 32'(PERIOD));
+    assume (tolerance == 16'(TOLERANCE));
+    assume (min_width == 16'(WIDTH));
+    assume (miss_limit <= 8'd3);
+    assume (load_time[3:0] == '0 && load_time[TIME_BITS-1:LOAD_BITS] == '0);
+    if (started) begin
+      assume (min_width == held.min_width);
+      assume (period == held.period);
+      assume (tolerance == held.tolerance);
+    end
+    if (settle != 2'(SETTLE)) assume (!enable);
+  end
+
+  // Sample counter with loads at any time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count <= '0;
+    else if (load) count <= load_time;
+    else count <= count + TIME_BITS'(SAMPLES_PER_CYCLE);
+  end
+
+  tbx_pps #(
+      .CFG(CFG_SMALL)
+  ) dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .pps   (pps),
+      .cfg   (cfg),
+      .count (count),
+      .load  (load),
+      .accept(accept),
+      .status(status)
+  );
+
+  // Reference qualifier on absolute times
+  logic                        p;
+  logic                        p_before;
+  logic                        measuring;
+  logic                        began_inside;
+  logic        [HIGH_BITS-1:0] high;
+  logic        [TIME_BITS-1:0] pulse_at;
+  logic                        locked;
+  logic        [          7:0] misses;
+  logic        [TIME_BITS-1:0] expected;
+  logic        [TIME_BITS-1:0] captured;
+  logic        [HIGH_BITS-1:0] width;
+  logic signed [TIME_BITS-1:0] gap;
+  logic signed [TIME_BITS-1:0] window_half;
+  logic                        rise;
+  logic                        in_window;
+  logic                        window;
+  logic                        decided;
+  logic                        model_accept;
+  logic                        model_outside;
+  logic                        model_runt;
+  logic                        model_miss;
+  logic                        model_last;
+  logic                        claim;
+  logic                        was_accept;
+  logic                        was_outside;
+  logic                        was_runt;
+  logic                        was_miss;
+  logic                        was_reacquire;
+  logic                        missed_once;
+
+  assign width = (min_width == '0) ? HIGH_BITS'(1) : HIGH_BITS'(min_width);
+  assign gap = signed'(expected - count);
+  assign window_half = TIME_BITS'(tolerance);
+  assign rise = enable && p && !p_before;
+  assign in_window = (gap >= -window_half) && (gap <= window_half);
+  assign window = rise ? in_window : began_inside;
+  assign decided = enable && p && (rise ? (width == HIGH_BITS'(1))
+      : measuring && (high + 1'b1 == width));
+  assign model_accept = decided && (!locked || window);
+  assign model_outside = decided && locked && !window;
+  assign model_runt = enable && measuring && !p;
+  assign claim = p && (rise || measuring) && window;
+  assign model_miss = enable && locked && (gap < -window_half) && !claim;
+  assign model_last = (miss_limit != '0) && (misses + 1'b1 == miss_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p             <= 1'b0;
+      p_before      <= 1'b0;
+      measuring     <= 1'b0;
+      began_inside  <= 1'b0;
+      high          <= '0;
+      pulse_at      <= '0;
+      locked        <= 1'b0;
+      misses        <= '0;
+      expected      <= '0;
+      captured      <= '0;
+      was_accept    <= 1'b0;
+      was_outside   <= 1'b0;
+      was_runt      <= 1'b0;
+      was_miss      <= 1'b0;
+      was_reacquire <= 1'b0;
+      missed_once   <= 1'b0;
+    end else begin
+      p        <= pps;
+      p_before <= p;
+      if (rise) begin
+        high         <= HIGH_BITS'(1);
+        pulse_at     <= count;
+        began_inside <= in_window;
+      end else if (measuring) begin
+        high <= high + 1'b1;
+      end
+      if (!enable || load) measuring <= 1'b0;
+      else if (rise) measuring <= (width != HIGH_BITS'(1));
+      else if (measuring) measuring <= p && !decided;
+      if (load) expected <= load_time + TIME_BITS'(period);
+      else if (model_accept) expected <= (rise ? count : pulse_at) + TIME_BITS'(period);
+      else if (model_miss) expected <= expected + TIME_BITS'(period);
+      if (!enable) begin
+        locked <= 1'b0;
+        misses <= '0;
+      end else if (model_accept) begin
+        locked <= 1'b1;
+        misses <= '0;
+      end else if (model_miss) begin
+        if (model_last) begin
+          locked <= 1'b0;
+          misses <= '0;
+        end else if (misses != '1) begin
+          misses <= misses + 1'b1;
+        end
+      end
+      if (model_accept) captured <= rise ? count : pulse_at;
+      was_accept    <= model_accept;
+      was_outside   <= model_outside;
+      was_runt      <= model_runt;
+      was_miss      <= model_miss;
+      was_reacquire <= model_miss && model_last;
+      if (model_miss && !model_last) missed_once <= 1'b1;
+      else if (model_accept || !locked) missed_once <= 1'b0;
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n) begin
+      p_no_lockout : assert (!(decided && locked && window) || accept);
+      p_accept : assert (accept == model_accept);
+      p_events :
+      assert (status.qualified == was_accept && status.outside == was_outside
+          && status.runt == was_runt && status.missing == was_miss
+          && status.reacquire == was_reacquire);
+      p_state : assert (status.locked == locked && status.capture == captured);
+      c_after_miss : cover (missed_once && accept && !load);
+    end
+  end
+
+endmodule
