@@ -33,7 +33,6 @@ module tbx_regs
   localparam int unsigned BANKS = 2;
   localparam int unsigned ENTRY_BITS = 2 * PHASE_BITS + AMP_BITS + 1;
   localparam int unsigned COUNTERS = 7;
-  localparam logic [TONE_BITS-1:0] LAST_TONE = TONE_BITS'(TONES - 1);
 
   // Register offsets
   localparam logic [APB_ADDR_BITS-1:0] ADDR_ID = 16'h0000;
@@ -56,19 +55,28 @@ module tbx_regs
   localparam logic [APB_ADDR_BITS-1:0] ADDR_COUNT_LO = 16'h0044;
   localparam logic [APB_ADDR_BITS-1:0] ADDR_COUNT_HI = 16'h0048;
   localparam logic [APB_ADDR_BITS-1:0] ADDR_COUNTERS = 16'h0080;
+  localparam logic [APB_ADDR_BITS-1:0] ADDR_SWEEP_STEP = 16'h00C0;
+  localparam logic [APB_ADDR_BITS-1:0] ADDR_SWEEP_K = 16'h00C4;
+  localparam logic [APB_ADDR_BITS-1:0] ADDR_SWEEP_COUNT = 16'h00C8;
+  localparam logic [APB_ADDR_BITS-1:0] ADDR_SWEEP_END = 16'h00CC;
+  localparam logic [APB_ADDR_BITS-1:0] ADDR_SWEEP_CONTROL = 16'h00D0;
+  localparam logic [APB_ADDR_BITS-1:0] ADDR_SWEEP_STATUS = 16'h00D4;
   localparam logic [APB_ADDR_BITS-1:0] ADDR_TABLE = 16'h8000;
 
   // Register values
   localparam logic [APB_DATA_BITS-1:0] BLOCK_ID = 32'h5442_4D58;
   localparam logic [DELAY_BITS-1:0] DELAY_INIT = DELAY_BITS'(DELAY_RESET);
-  localparam logic [HEADROOM_BITS-1:0] HEADROOM_INIT = HEADROOM_BITS'(4);
-  localparam logic signed [15:0] IQ_GAIN_INIT = 16'sd16384;
+  localparam logic [APB_DATA_BITS-1:0] SWEEP_LIMIT = APB_DATA_BITS'((1 << SWEEP_BITS) - 1);
 
   // Fields
   localparam int unsigned CONTROL_START = 0;
   localparam int unsigned CONTROL_STOP = 1;
   localparam int unsigned COMMIT_SWAP = 0;
   localparam int unsigned COMMIT_NEW_N = 1;
+  localparam int unsigned SWEEP_GO = 0;
+  localparam int unsigned SWEEP_STOP = 1;
+  localparam int unsigned SWEEP_RUNNING = 16;
+  localparam int unsigned SWEEP_LATE = 17;
   localparam int unsigned FE_DC_ENABLE = 4;
   localparam int unsigned FE_DC_FREEZE = 5;
   localparam int unsigned FE_DC_SHIFT_LSB = 8;
@@ -87,28 +95,34 @@ module tbx_regs
   localparam int unsigned PAGE_MON = 0;
   localparam int unsigned PAGE_PPS = 1;
 
-  typedef enum logic [1:0] {
-    TABLE_IDLE,
-    TABLE_WAIT,
-    TABLE_DONE
-  } table_state_e;
-
-  // Staging pass interface
+  // Tone table interface
   typedef struct packed {
-    logic                   start;
-    logic                   hold;
+    logic                   complete;
+    logic                   host_en;
+    logic                   host_we;
+    logic                   table_bank;
+    logic [TONE_BITS-1:0]   table_tone;
+    logic [ENTRY_BITS-1:0]  host_entry;
+    logic                   active_bank;
+    logic                   pending_swap;
+    logic                   stage_bank;
+    logic                   stage_start;
+    logic                   stage_cancel;
     logic                   landed;
     logic [WINDOW_BITS-1:0] n;
-    logic [ENTRY_BITS-1:0]  rdata;
-  } stage_req_t;
+    logic [WINDOW_BITS-1:0] offset;
+  } table_req_t;
 
   typedef struct packed {
-    logic                 read;
-    logic [TONE_BITS-1:0] addr;
-    logic                 busy;
-    logic                 ready;
-    stage_wr_t            stage_wr;
-  } stage_rsp_t;
+    logic                  clear_busy;
+    logic [BANKS-1:0]      bank_busy;
+    logic                  read_idle;
+    logic                  read_done;
+    logic [ENTRY_BITS-1:0] read_entry;
+    logic                  stage_busy;
+    logic                  stage_ready;
+    stage_wr_t             stage_wr;
+  } table_rsp_t;
 
   // APB request fields
   logic                             access;
@@ -125,6 +139,8 @@ module tbx_regs
   logic         [              2:0] counter_index;
   logic                             counter_hit;
   logic         [             31:0] counter_value;
+  counter_req_t                     counter_req;
+  counter_rsp_t                     counter_rsp;
   logic                             page_region;
   page_req_t                        mon_page_req;
   page_rsp_t                        mon_page_rsp;
@@ -150,6 +166,12 @@ module tbx_regs
   logic                             write_counter;
   logic                             write_word0;
   logic                             read_count_low;
+  logic                             write_sweep_step;
+  logic                             write_sweep_k;
+  logic                             write_step_count;
+  logic                             write_sweep_end;
+  logic                             write_sweep_go;
+  logic                             write_sweep_stop;
 
   // Register state
   logic         [       ERROR_BITS-1:0] error_bits;
@@ -163,36 +185,26 @@ module tbx_regs
   logic         [   DELAY_BITS-1:0] delay;
   logic                             delay_wr;
   logic         [HEADROOM_BITS-1:0] headroom_shift;
-  logic         [              1:0] input_sel;
-  logic                             dc_enable;
-  logic                             dc_freeze;
-  logic         [              3:0] dc_shift;
-  logic                             iq_enable;
-  logic signed  [             15:0] iq_gain;
-  logic signed  [             15:0] iq_phase;
+  fe_cfg_t                          fe_written;
+  logic         [   SWEEP_BITS-1:0] sweep_step;
+  logic         [   SWEEP_BITS-1:0] sweep_k;
+  logic         [   SWEEP_BITS-1:0] sweep_count;
+  logic                             sweep_return;
+  logic                             sweep_owned;
   logic         [             31:0] count_high;
-  logic         [             31:0] counter          [COUNTERS];
-  logic         [     COUNTERS-1:0] event_bits;
   logic         [APB_DATA_BITS-1:0] status;
 
   // Tone table
-  logic                             clear_busy;
-  logic         [    TONE_BITS-1:0] clear_tone;
   logic         [APB_DATA_BITS-1:0] word0;
-  table_state_e                     table_state;
-  logic                             read_bank;
-  logic         [   ENTRY_BITS-1:0] read_entry;
   logic                             host_en;
   logic                             host_we;
-  logic         [   ENTRY_BITS-1:0] host_entry;
-  logic         [        BANKS-1:0] bank_busy;
-  logic         [        BANKS-1:0] ram_en;
-  logic         [        BANKS-1:0] ram_we;
-  logic         [    TONE_BITS-1:0] ram_addr         [   BANKS];
-  logic         [   ENTRY_BITS-1:0] ram_wdata        [   BANKS];
-  logic         [   ENTRY_BITS-1:0] ram_rdata        [   BANKS];
-  stage_req_t                       stage_req;
-  stage_rsp_t                       stage_rsp;
+  table_req_t                       table_req;
+  table_rsp_t                       table_rsp;
+  sweep_req_t                       sweep_req;
+  sweep_rsp_t                       sweep_rsp;
+
+  settings_req_t                    settings_req;
+  settings_rsp_t                    settings_rsp;
 
   // Decode the access
   assign access = apb_req.psel && apb_req.penable;
@@ -219,26 +231,18 @@ module tbx_regs
   end
 
   assign status = {
-    23'd0,
+    21'd0,
+    sweep_rsp.running,
+    settings_rsp.pending,
     pending_new_n,
     pending_swap,
     active_bank,
-    clear_busy,
-    stage_rsp.busy,
+    table_rsp.clear_busy,
+    table_rsp.stage_busy,
     pending,
     time_rsp.start_allowed,
     time_rsp.state
   };
-
-  // Select the counter to read
-  always_comb begin
-    counter_value = '0;
-    for (int index = 0; index < COUNTERS; index++) begin
-      if (counter_index == 3'(index)) begin
-        counter_value = counter[index];
-      end
-    end
-  end
 
   // Answer the access
   always_comb begin
@@ -258,6 +262,12 @@ module tbx_regs
     write_counter    = 1'b0;
     write_word0      = 1'b0;
     read_count_low   = 1'b0;
+    write_sweep_step = 1'b0;
+    write_sweep_k    = 1'b0;
+    write_step_count = 1'b0;
+    write_sweep_end  = 1'b0;
+    write_sweep_go   = 1'b0;
+    write_sweep_stop = 1'b0;
     host_en          = 1'b0;
     host_we          = 1'b0;
 
@@ -286,6 +296,8 @@ module tbx_regs
         ADDR_COMMIT[7:0]: begin
           if (!wdata[COMMIT_SWAP] && !wdata[COMMIT_NEW_N]) begin
             fail[ERR_VALUE] = 1'b1;
+          end else if (sweep_rsp.running) begin
+            fail[ERR_SWEEP] = 1'b1;
           end else if (pending) begin
             fail[ERR_COMMIT] = 1'b1;
           end else begin
@@ -310,6 +322,27 @@ module tbx_regs
         end
         ADDR_IQ_GAIN[7:0]: write_iq_gain = 1'b1;
         ADDR_IQ_PHASE[7:0]: write_iq_phase = 1'b1;
+        ADDR_SWEEP_STEP[7:0]: write_sweep_step = 1'b1;
+        ADDR_SWEEP_K[7:0], ADDR_SWEEP_COUNT[7:0]: begin
+          if (wdata == '0 || wdata > SWEEP_LIMIT) begin
+            fail[ERR_VALUE] = 1'b1;
+          end else begin
+            write_sweep_k    = (address[7:0] == ADDR_SWEEP_K[7:0]);
+            write_step_count = (address[7:0] == ADDR_SWEEP_COUNT[7:0]);
+          end
+        end
+        ADDR_SWEEP_END[7:0]: write_sweep_end = 1'b1;
+        ADDR_SWEEP_CONTROL[7:0]: begin
+          if (wdata[SWEEP_GO] && wdata[SWEEP_STOP]) begin
+            fail[ERR_VALUE] = 1'b1;
+          end else if (wdata[SWEEP_GO]
+              && (sweep_rsp.running || pending || time_rsp.state != SEQ_RUNNING)) begin
+            fail[ERR_SWEEP] = 1'b1;
+          end else begin
+            write_sweep_go   = wdata[SWEEP_GO];
+            write_sweep_stop = wdata[SWEEP_STOP];
+          end
+        end
         default: begin
           write_counter = counter_hit;
           fail[ERR_ADDRESS] = !counter_hit;
@@ -319,7 +352,7 @@ module tbx_regs
       unique case (address[7:0])
         ADDR_ID[7:0]: rdata = BLOCK_ID;
         ADDR_CONFIG[7:0]: rdata = {8'(CFG.taps), 8'(CHANNELS), 16'(TONES)};
-        ADDR_CONTROL[7:0], ADDR_COMMIT[7:0]: rdata = '0;
+        ADDR_CONTROL[7:0], ADDR_COMMIT[7:0], ADDR_SWEEP_CONTROL[7:0]: rdata = '0;
         ADDR_STATUS[7:0]: rdata = status;
         ADDR_ERROR[7:0]: rdata = APB_DATA_BITS'(error_bits);
         ADDR_N_NEXT[7:0]: rdata = APB_DATA_BITS'(n_next);
@@ -329,14 +362,14 @@ module tbx_regs
         ADDR_DELAY[7:0]: rdata = APB_DATA_BITS'(delay);
         ADDR_HEADROOM[7:0]: rdata = APB_DATA_BITS'(headroom_shift);
         ADDR_FE_CONTROL[7:0]: begin
-          rdata[1:0] = input_sel;
-          rdata[FE_DC_ENABLE] = dc_enable;
-          rdata[FE_DC_FREEZE] = dc_freeze;
-          rdata[FE_DC_SHIFT_LSB+:4] = dc_shift;
-          rdata[FE_IQ_ENABLE] = iq_enable;
+          rdata[1:0] = fe_written.input_sel;
+          rdata[FE_DC_ENABLE] = fe_written.dc_enable;
+          rdata[FE_DC_FREEZE] = fe_written.dc_freeze;
+          rdata[FE_DC_SHIFT_LSB+:4] = fe_written.dc_shift;
+          rdata[FE_IQ_ENABLE] = fe_written.iq_enable;
         end
-        ADDR_IQ_GAIN[7:0]: rdata = APB_DATA_BITS'(unsigned'(iq_gain));
-        ADDR_IQ_PHASE[7:0]: rdata = APB_DATA_BITS'(unsigned'(iq_phase));
+        ADDR_IQ_GAIN[7:0]: rdata = APB_DATA_BITS'(unsigned'(fe_written.iq_gain));
+        ADDR_IQ_PHASE[7:0]: rdata = APB_DATA_BITS'(unsigned'(fe_written.iq_phase));
         ADDR_DC_RE[7:0]: rdata = fe_status.dc_re;
         ADDR_DC_IM[7:0]: rdata = fe_status.dc_im;
         ADDR_COUNT_LO[7:0]: begin
@@ -344,6 +377,15 @@ module tbx_regs
           read_count_low = 1'b1;
         end
         ADDR_COUNT_HI[7:0]: rdata = count_high;
+        ADDR_SWEEP_STEP[7:0]: rdata = APB_DATA_BITS'(sweep_step);
+        ADDR_SWEEP_K[7:0]: rdata = APB_DATA_BITS'(sweep_k);
+        ADDR_SWEEP_COUNT[7:0]: rdata = APB_DATA_BITS'(sweep_count);
+        ADDR_SWEEP_END[7:0]: rdata = APB_DATA_BITS'(sweep_return);
+        ADDR_SWEEP_STATUS[7:0]: begin
+          rdata[SWEEP_BITS-1:0] = time_rsp.sweep_active;
+          rdata[SWEEP_RUNNING]  = sweep_rsp.running;
+          rdata[SWEEP_LATE]     = sweep_rsp.late;
+        end
         default: begin
           rdata = counter_value;
           fail[ERR_ADDRESS] = !counter_hit;
@@ -363,18 +405,18 @@ module tbx_regs
       end else if (!table_word) begin
         write_word0 = 1'b1;
       end else begin
-        ready   = !bank_busy[table_bank];
+        ready   = !table_rsp.bank_busy[table_bank];
         host_en = access && ready;
         host_we = 1'b1;
       end
     end else if (table_hit) begin
-      ready   = (table_state == TABLE_DONE);
-      host_en = access && (table_state == TABLE_IDLE) && !bank_busy[table_bank];
+      ready   = table_rsp.read_done;
+      host_en = access && table_rsp.read_idle && !table_rsp.bank_busy[table_bank];
       if (table_word) begin
-        rdata[AMP_BITS-1:0] = read_entry[2*PHASE_BITS+:AMP_BITS];
-        rdata[WORD1_ENABLE] = read_entry[ENTRY_BITS-1];
+        rdata[AMP_BITS-1:0] = table_rsp.read_entry[2*PHASE_BITS+:AMP_BITS];
+        rdata[WORD1_ENABLE] = table_rsp.read_entry[ENTRY_BITS-1];
       end else begin
-        rdata = read_entry[APB_DATA_BITS-1:0];
+        rdata = table_rsp.read_entry[APB_DATA_BITS-1:0];
       end
     end else begin
       fail[ERR_ADDRESS] = 1'b1;
@@ -408,16 +450,12 @@ module tbx_regs
       n_next         <= WINDOW_BITS'(N_RESET);
       delay          <= DELAY_INIT;
       delay_wr       <= 1'b0;
-      headroom_shift <= HEADROOM_INIT;
-      input_sel      <= INPUT_ADC;
-      dc_enable      <= 1'b0;
-      dc_freeze      <= 1'b0;
-      dc_shift       <= '0;
-      iq_enable      <= 1'b0;
-      iq_gain        <= IQ_GAIN_INIT;
-      iq_phase       <= '0;
       count_high     <= '0;
       word0          <= '0;
+      sweep_step     <= '0;
+      sweep_k        <= SWEEP_BITS'(1);
+      sweep_count    <= SWEEP_BITS'(1);
+      sweep_return   <= 1'b0;
     end else begin
       delay_wr <= complete && write_delay;
       if (complete) begin
@@ -427,21 +465,17 @@ module tbx_regs
         if (write_delay) begin
           delay <= wdata[DELAY_BITS-1:0];
         end
-        if (write_headroom) begin
-          headroom_shift <= wdata[HEADROOM_BITS-1:0];
+        if (write_sweep_step) begin
+          sweep_step <= wdata[SWEEP_BITS-1:0];
         end
-        if (write_fe_control) begin
-          input_sel <= wdata[1:0];
-          dc_enable <= wdata[FE_DC_ENABLE];
-          dc_freeze <= wdata[FE_DC_FREEZE];
-          dc_shift  <= wdata[FE_DC_SHIFT_LSB+:4];
-          iq_enable <= wdata[FE_IQ_ENABLE];
+        if (write_sweep_k) begin
+          sweep_k <= wdata[SWEEP_BITS-1:0];
         end
-        if (write_iq_gain) begin
-          iq_gain <= wdata[15:0];
+        if (write_step_count) begin
+          sweep_count <= wdata[SWEEP_BITS-1:0];
         end
-        if (write_iq_phase) begin
-          iq_phase <= wdata[15:0];
+        if (write_sweep_end) begin
+          sweep_return <= wdata[0];
         end
         if (read_count_low) begin
           count_high <= time_rsp.count[63:32];
@@ -462,12 +496,25 @@ module tbx_regs
       pending_new_n <= 1'b0;
       active_bank   <= 1'b0;
       stage_bank    <= 1'b0;
+      sweep_owned   <= 1'b0;
     end else if (complete && write_commit) begin
       pending       <= 1'b1;
       pending_swap  <= wdata[COMMIT_SWAP];
       pending_new_n <= wdata[COMMIT_NEW_N];
       stage_bank    <= active_bank ^ wdata[COMMIT_SWAP];
       n_pending     <= wdata[COMMIT_NEW_N] ? n_next : time_rsp.n_active;
+      sweep_owned   <= 1'b0;
+    end else if (sweep_rsp.pass) begin
+      pending       <= 1'b1;
+      pending_swap  <= 1'b0;
+      pending_new_n <= 1'b0;
+      stage_bank    <= active_bank;
+      n_pending     <= time_rsp.n_active;
+      sweep_owned   <= 1'b1;
+    end else if (sweep_rsp.cancel) begin
+      pending       <= 1'b0;
+      pending_swap  <= 1'b0;
+      pending_new_n <= 1'b0;
     end else if (time_rsp.landed) begin
       pending       <= 1'b0;
       pending_swap  <= 1'b0;
@@ -476,111 +523,105 @@ module tbx_regs
     end
   end
 
+  // Settings held while windows run
+  assign settings_req.write_headroom     = complete && write_headroom;
+  assign settings_req.write_control      = complete && write_fe_control;
+  assign settings_req.write_gain         = complete && write_iq_gain;
+  assign settings_req.write_phase        = complete && write_iq_phase;
+  assign settings_req.headroom           = wdata[HEADROOM_BITS-1:0];
+  assign settings_req.fields.input_sel   = input_sel_e'(wdata[1:0]);
+  assign settings_req.fields.dc_enable   = wdata[FE_DC_ENABLE];
+  assign settings_req.fields.dc_freeze   = wdata[FE_DC_FREEZE];
+  assign settings_req.fields.dc_shift    = wdata[FE_DC_SHIFT_LSB+:4];
+  assign settings_req.fields.iq_enable   = wdata[FE_IQ_ENABLE];
+  assign settings_req.fields.iq_gain     = wdata[15:0];
+  assign settings_req.fields.iq_phase    = wdata[15:0];
+  assign settings_req.state              = time_rsp.state;
+  assign settings_req.landed             = time_rsp.settings_landed;
+  assign settings_req.cs_first           = !time_rsp.count[2];
+  assign settings_req.delay              = delay;
+
+  tbx_settings #(
+      .req_t(settings_req_t),
+      .rsp_t(settings_rsp_t)
+  ) u_settings (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (settings_req),
+      .rsp  (settings_rsp)
+  );
+
+  assign headroom_shift = settings_rsp.headroom_written;
+  assign fe_written     = settings_rsp.fe_written;
+
+  // Sweep sequencer
+  // An engine stop that is accepted ends the sweep like its own STOP.
+  assign sweep_req.go         = complete && write_sweep_go;
+  assign sweep_req.stop       = complete
+      && (write_sweep_stop || (write_stop && time_rsp.state == SEQ_RUNNING));
+  assign sweep_req.step       = sweep_step;
+  assign sweep_req.windows    = sweep_k;
+  assign sweep_req.steps      = sweep_count;
+  assign sweep_req.end_return = sweep_return;
+  assign sweep_req.n          = time_rsp.n_active;
+  assign sweep_req.win_start  = time_rsp.win_start;
+  assign sweep_req.landed     = time_rsp.landed;
+  assign sweep_req.staged     = table_rsp.stage_ready;
+
+  tbx_sweep #(
+      .CFG  (CFG),
+      .req_t(sweep_req_t),
+      .rsp_t(sweep_rsp_t)
+  ) u_sweep (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (sweep_req),
+      .rsp  (sweep_rsp)
+  );
+
   // Count events
-  // A clearing write and an event in the same cycle leave the count at one.
-  assign event_bits = {
-    events.saturated,
-    events.frame,
-    events.win_abort,
-    events.drop,
-    events.overrange,
-    events.synth_clip,
-    events.csum_clip
-  };
+  assign counter_req.write  = complete && write_counter;
+  assign counter_req.index  = counter_index;
+  assign counter_req.events = events;
 
-  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        counter[index] <= '0;
-      end else if (complete && write_counter && counter_index == 3'(index)) begin
-        counter[index] <= 32'(event_bits[index]);
-      end else if (event_bits[index] && counter[index] != '1) begin
-        counter[index] <= counter[index] + 1'b1;
-      end
-    end
-  end
+  tbx_counters #(
+      .req_t(counter_req_t),
+      .rsp_t(counter_rsp_t)
+  ) u_counters (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (counter_req),
+      .rsp  (counter_rsp)
+  );
 
-  // Clear both banks after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_busy <= 1'b1;
-      clear_tone <= '0;
-    end else if (clear_busy) begin
-      clear_tone <= clear_tone + 1'b1;
-      if (clear_tone == LAST_TONE) begin
-        clear_busy <= 1'b0;
-      end
-    end
-  end
+  assign counter_value = counter_rsp.value;
 
-  // Read a table entry for the host
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_state <= TABLE_IDLE;
-      read_bank   <= 1'b0;
-    end else begin
-      unique case (table_state)
-        TABLE_IDLE: begin
-          if (host_en && !host_we) begin
-            table_state <= TABLE_WAIT;
-            read_bank   <= table_bank;
-          end
-        end
-        TABLE_WAIT: table_state <= TABLE_DONE;
-        default: begin
-          if (complete) begin
-            table_state <= TABLE_IDLE;
-          end
-        end
-      endcase
-    end
-  end
+  // Tone table and staging pass
+  assign table_req.complete     = complete;
+  assign table_req.host_en      = host_en;
+  assign table_req.host_we      = host_we;
+  assign table_req.table_bank   = table_bank;
+  assign table_req.table_tone   = table_tone;
+  assign table_req.host_entry   = {wdata[WORD1_ENABLE], wdata[AMP_BITS-1:0], word0};
+  assign table_req.active_bank  = active_bank;
+  assign table_req.pending_swap = pending_swap;
+  assign table_req.stage_bank   = stage_bank;
+  assign table_req.stage_start  = (complete && write_commit) || sweep_rsp.pass;
+  assign table_req.stage_cancel = sweep_rsp.cancel;
+  assign table_req.landed       = time_rsp.landed;
+  assign table_req.n            = n_pending;
+  assign table_req.offset       = sweep_owned ? sweep_rsp.offset : '0;
 
-  always_ff @(posedge clk) begin
-    if (table_state == TABLE_WAIT) begin
-      read_entry <= ram_rdata[read_bank];
-    end
-  end
-
-  // Share each bank between clear pass, staging pass and host
-  // The clear pass comes first and the staging pass next, so the host waits for both.
-  assign host_entry = {wdata[WORD1_ENABLE], wdata[AMP_BITS-1:0], word0};
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic stage_here;
-    logic host_here;
-
-    assign stage_here = stage_rsp.read && (stage_bank == 1'(bank));
-    assign host_here = host_en && (table_bank == 1'(bank));
-    assign bank_busy[bank] = clear_busy || stage_here;
-    assign ram_en[bank] = clear_busy || stage_here || host_here;
-    assign ram_we[bank] = clear_busy || (host_here && host_we);
-
-    always_comb begin
-      if (clear_busy) begin
-        ram_addr[bank]  = clear_tone;
-        ram_wdata[bank] = '0;
-      end else if (stage_here) begin
-        ram_addr[bank]  = stage_rsp.addr;
-        ram_wdata[bank] = host_entry;
-      end else begin
-        ram_addr[bank]  = table_tone;
-        ram_wdata[bank] = host_entry;
-      end
-    end
-
-    tbx_ram_sp #(
-        .DEPTH(TONES),
-        .WIDTH(ENTRY_BITS)
-    ) u_bank (
-        .clk  (clk),
-        .en   (ram_en[bank]),
-        .we   (ram_we[bank]),
-        .addr (ram_addr[bank]),
-        .wdata(ram_wdata[bank]),
-        .rdata(ram_rdata[bank])
-    );
-  end
+  tbx_table #(
+      .CFG  (CFG),
+      .req_t(table_req_t),
+      .rsp_t(table_rsp_t)
+  ) u_table (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (table_req),
+      .rsp  (table_rsp)
+  );
 
   // Unit register pages
   // A page sees the access only when the strobes are full, so it never writes on a rejected one.
@@ -621,47 +662,22 @@ module tbx_regs
       .pps_status(pps_status)
   );
 
-  // Staging pass
-  assign stage_req.start  = complete && write_commit;
-  assign stage_req.hold   = clear_busy;
-  assign stage_req.landed = time_rsp.landed;
-  assign stage_req.n      = n_pending;
-  assign stage_req.rdata  = ram_rdata[stage_bank];
-
-  tbx_stage #(
-      .CFG  (CFG),
-      .req_t(stage_req_t),
-      .rsp_t(stage_rsp_t)
-  ) u_stage (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (stage_req),
-      .rsp  (stage_rsp)
-  );
-
   // Outputs to the other units
   assign time_req.start        = complete && write_start;
   assign time_req.stop         = complete && write_stop;
-  assign time_req.change_ready = stage_rsp.ready;
+  assign time_req.change_ready = table_rsp.stage_ready && !sweep_rsp.hold;
   assign time_req.change_new_n = pending_new_n;
   assign time_req.n_pending    = n_pending;
-  assign time_req.sweep_pending = '0;
-  assign time_req.settings_ready = 1'b0;
+  assign time_req.sweep_pending = sweep_owned ? sweep_rsp.index : '0;
+  assign time_req.settings_ready = settings_rsp.pending;
   assign time_req.delay        = delay;
 
-  assign stage_wr              = stage_rsp.stage_wr;
+  assign stage_wr              = table_rsp.stage_wr;
   assign tone_cfg.n_pending    = n_pending;
   assign tone_cfg.delay        = delay;
   assign tone_cfg.delay_wr     = delay_wr;
-  assign headroom              = headroom_shift;
-
-  assign fe_cfg.input_sel      = input_sel_e'(input_sel);
-  assign fe_cfg.dc_enable      = dc_enable;
-  assign fe_cfg.dc_freeze      = dc_freeze;
-  assign fe_cfg.dc_shift       = dc_shift;
-  assign fe_cfg.iq_enable      = iq_enable;
-  assign fe_cfg.iq_gain        = iq_gain;
-  assign fe_cfg.iq_phase       = iq_phase;
+  assign headroom              = settings_rsp.headroom;
+  assign fe_cfg                = settings_rsp.fe_cfg;
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals
@@ -699,28 +715,30 @@ module tbx_regs
   assert property (@(posedge clk) disable iff (checks_off) (access && register_hit) |-> ready)
   else $error("tbx_regs: register access waited");
 
-  // Table ownership
-  a_host_bank_free :
-  assert property (@(posedge clk) disable iff (checks_off) host_en |-> !bank_busy[table_bank])
-  else $error("tbx_regs: host access to a busy bank");
-
-  a_host_write_shadow :
-  assert property (@(posedge clk) disable iff (checks_off)
-      (host_en && host_we) |-> (table_bank != active_bank && !pending_swap))
-  else $error("tbx_regs: host write outside the shadow bank");
-
-  a_stage_after_clear :
-  assert property (@(posedge clk) disable iff (checks_off) stage_rsp.read |-> !clear_busy)
-  else $error("tbx_regs: staging read during the clear pass");
-
   // Changes
   a_ready_while_pending :
-  assert property (@(posedge clk) disable iff (checks_off) stage_rsp.ready |-> pending)
+  assert property (@(posedge clk) disable iff (checks_off) table_rsp.stage_ready |-> pending)
   else $error("tbx_regs: change ready without a pending change");
 
   a_landed_when_ready :
-  assert property (@(posedge clk) disable iff (checks_off) time_rsp.landed |-> stage_rsp.ready)
+  assert property (@(posedge clk) disable iff (checks_off) time_rsp.landed |-> table_rsp.stage_ready)
   else $error("tbx_regs: landing before staging completed");
+
+  // Sweep and settings
+  a_sweep_no_commit :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (complete && write_commit) |-> !sweep_rsp.running)
+  else $error("tbx_regs: commit accepted during a sweep");
+
+  a_pass_idle :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sweep_rsp.pass |-> !table_rsp.stage_busy && (!pending || time_rsp.landed))
+  else $error("tbx_regs: sweep step started over a pending change");
+
+  a_landed_at_start :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (time_rsp.landed || time_rsp.settings_landed) |-> time_rsp.win_start)
+  else $error("tbx_regs: landing pulse away from a window start");
 
   a_pending_n_legal :
   assert property (@(posedge clk) disable iff (checks_off)

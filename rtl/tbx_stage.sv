@@ -20,7 +20,8 @@ module tbx_stage
   localparam int unsigned QUOTIENT_BITS = 6;
   localparam int unsigned REDUCE_BITS = WINDOW_BITS + QUOTIENT_BITS - 1;
   localparam int unsigned SPLIT_STAGES = PHASE_BITS;
-  localparam int unsigned STAGES = QUOTIENT_BITS + SPLIT_STAGES;
+  localparam int unsigned OFFSET_STAGE = QUOTIENT_BITS;
+  localparam int unsigned STAGES = QUOTIENT_BITS + 1 + SPLIT_STAGES;
   localparam int unsigned ENTRY_OFFSET_LSB = PHASE_BITS;
   localparam int unsigned ENTRY_AMP_LSB = 2 * PHASE_BITS;
   localparam int unsigned ENTRY_ENABLE = ENTRY_AMP_LSB + AMP_BITS;
@@ -61,6 +62,10 @@ module tbx_stage
       busy  <= 1'b0;
       step  <= '0;
       ready <= 1'b0;
+    end else if (req.cancel) begin
+      busy  <= 1'b0;
+      step  <= '0;
+      ready <= 1'b0;
     end else begin
       if (req.start) begin
         busy <= 1'b1;
@@ -79,8 +84,13 @@ module tbx_stage
   end
 
   // Track the tone whose entry arrives from the RAM
+  // A cancelled pass drops the tones still in flight, so none of them reaches the lanes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_valid <= 1'b0;
+      valid      <= '0;
+      out_valid  <= 1'b0;
+    end else if (req.cancel) begin
       read_valid <= 1'b0;
       valid      <= '0;
       out_valid  <= 1'b0;
@@ -105,11 +115,27 @@ module tbx_stage
     item[0].quotient <= '0;
   end
 
-  // Reduce w modulo N, then split w' x 2^16 by N
+  // Reduce w modulo N, add the sweep offset, then split w' x 2^16 by N
   // Each stage subtracts once. The first stages take N x 2^j off w for j = 5 down to 0, which
-  // leaves w mod N because the quotient is below 64. The rest form one quotient bit each.
+  // leaves w mod N because the quotient is below 64. The offset is already below N, so one
+  // more subtraction reduces the sum. The rest form one quotient bit each.
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
-    if (stage < QUOTIENT_BITS) begin : g_reduce
+    if (stage == OFFSET_STAGE) begin : g_offset
+      logic [  WINDOW_BITS:0] sum;
+      logic [WINDOW_BITS+1:0] difference;
+
+      assign sum        = {1'b0, item[stage].rest} + {1'b0, req.offset};
+      assign difference = {1'b0, sum} - {2'b00, req.n};
+
+      always_ff @(posedge clk) begin
+        item[stage+1] <= item[stage];
+        if (difference[WINDOW_BITS+1]) begin
+          item[stage+1].rest <= sum[WINDOW_BITS-1:0];
+        end else begin
+          item[stage+1].rest <= difference[WINDOW_BITS-1:0];
+        end
+      end
+    end else if (stage < QUOTIENT_BITS) begin : g_reduce
       localparam int unsigned SHIFT = QUOTIENT_BITS - 1 - stage;
       logic [REDUCE_BITS:0] divisor;
       logic [REDUCE_BITS:0] difference;
@@ -167,8 +193,23 @@ module tbx_stage
   assign checks_off = !rst_n;
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (checks_off) req.start |-> !busy && !ready)
+  assert property (@(posedge clk) disable iff (checks_off)
+      req.start |-> !busy && (!ready || req.landed || req.cancel))
   else $error("tbx_stage: pass started while busy");
+
+  a_abort_alone :
+  assert property (@(posedge clk) disable iff (checks_off) !(req.start && req.cancel))
+  else $error("tbx_stage: start and abort together");
+
+  a_offset_range :
+  assert property (@(posedge clk) disable iff (checks_off) busy |-> req.offset < req.n)
+  else $error("tbx_stage: sweep offset not below N");
+
+  a_offset_steady :
+  assert property (@(posedge clk) disable iff (checks_off) valid[OFFSET_STAGE] |-> $stable(
+      req.offset
+  ))
+  else $error("tbx_stage: sweep offset changed while a tone passed");
 
   a_n_legal :
   assert property (@(posedge clk) disable iff (checks_off) busy |-> req.n >= WINDOW_BITS'(N_MIN))

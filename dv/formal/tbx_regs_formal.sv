@@ -75,6 +75,9 @@ module tbx_regs_formal
   // Keep the sequencer state legal
   always_comb assume (time_rsp.state != seq_state_e'(2'd3));
 
+  // Land only a change that is ready, as the sequencer does
+  always_comb assume (!time_rsp.landed || time_req.change_ready);
+
   // Follow the APB4 phases
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,8 +147,8 @@ module tbx_regs_formal
           active_bank: dut.active_bank,
           stage_bank: dut.stage_bank,
           delay: dut.delay,
-          headroom: headroom,
-          fe_cfg: fe_cfg,
+          headroom: dut.headroom_shift,
+          fe_cfg: dut.fe_written,
           word0: dut.word0,
           count_high: dut.count_high
       };
@@ -160,15 +163,15 @@ module tbx_regs_formal
 
   always_ff @(posedge clk) begin
     previous       <= now;
-    event_before <= dut.event_bits;
+    event_before <= dut.u_counters.event_bits;
     for (int index = 0; index < COUNTERS; index++) begin
-      counter_before[index] <= dut.counter[index];
+      counter_before[index] <= dut.u_counters.counter[index];
     end
   end
 
   // A counter after a rejected write only counts its event
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    assign counter_kept[index] = dut.counter[index] ==
+    assign counter_kept[index] = dut.u_counters.counter[index] ==
         ((event_before[index] && counter_before[index] != '1) ? counter_before[index] + 1'b1
                                                                : counter_before[index]);
   end

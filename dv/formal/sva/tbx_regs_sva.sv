@@ -84,7 +84,7 @@ bind tbx_regs tbx_regs_sva #(
     .TONES     (CFG.tones),
     .COUNTERS  (COUNTERS),
     .STATE_BITS($bits({n_next, n_pending, pending, pending_swap, pending_new_n, active_bank,
-                       stage_bank, delay, headroom_shift, fe_cfg, word0, count_high}))
+                       stage_bank, delay, headroom_shift, fe_written, word0, count_high}))
 ) u_formal_sva (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -95,7 +95,9 @@ bind tbx_regs tbx_regs_sva #(
     .time_rsp  (time_rsp),
     .host_write(host_en && host_we),
     .state     ({n_next, n_pending, pending, pending_swap, pending_new_n, active_bank, stage_bank,
-                 delay, headroom_shift, fe_cfg, word0, count_high}),
-    .counter   ({counter[6], counter[5], counter[4], counter[3], counter[2], counter[1], counter[0]}),
-    .event_bits(event_bits)
+                 delay, headroom_shift, fe_written, word0, count_high}),
+    .counter   ({u_counters.counter[6], u_counters.counter[5], u_counters.counter[4],
+                 u_counters.counter[3], u_counters.counter[2], u_counters.counter[1],
+                 u_counters.counter[0]}),
+    .event_bits(u_counters.event_bits)
 );

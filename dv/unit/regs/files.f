@@ -6,9 +6,14 @@ dv/macros/fakeram_256x128.sv
 dv/macros/fakeram_32x46.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_stage.sv
+rtl/tbx_sweep.sv
+rtl/tbx_settings.sv
 rtl/tbx_mon_regs.sv
 rtl/tbx_pps_regs.sv
+rtl/tbx_counters.sv
+rtl/tbx_table.sv
 rtl/tbx_regs.sv
+rtl/tbx_pps.sv
 rtl/tbx_time.sv
 dv/unit/regs/tb_regs_env.sv
 dv/unit/regs/tb_regs.sv

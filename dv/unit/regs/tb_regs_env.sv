@@ -43,6 +43,12 @@ module tb_regs_env
   localparam logic [15:0] COUNT_LO = 16'h044;
   localparam logic [15:0] COUNT_HI = 16'h048;
   localparam logic [15:0] COUNTER_BASE = 16'h080;
+  localparam logic [15:0] SWEEP_STEP = 16'h0C0;
+  localparam logic [15:0] SWEEP_K = 16'h0C4;
+  localparam logic [15:0] SWEEP_COUNT = 16'h0C8;
+  localparam logic [15:0] SWEEP_END = 16'h0CC;
+  localparam logic [15:0] SWEEP_CONTROL = 16'h0D0;
+  localparam logic [15:0] SWEEP_STATUS = 16'h0D4;
   localparam logic [15:0] TABLE_BASE = 16'h8000;
   localparam int unsigned COUNTERS = 7;
 
@@ -53,11 +59,20 @@ module tb_regs_env
   localparam int unsigned E_DELAY = 4;
   localparam int unsigned E_VALUE = 5;
   localparam int unsigned E_ADDRESS = 6;
+  localparam int unsigned E_SWEEP = 7;
 
   localparam logic [31:0] START = 32'h1;
   localparam logic [31:0] STOP = 32'h2;
   localparam logic [31:0] SWAP = 32'h1;
   localparam logic [31:0] NEW_N = 32'h2;
+  localparam logic [31:0] GO = 32'h1;
+  localparam logic [31:0] RETURN = 32'h1;
+  localparam logic [31:0] STATUS_SETTINGS = 32'h200;
+  localparam logic [31:0] STATUS_SWEEP = 32'h400;
+  localparam logic [31:0] SWEEP_RUNNING = 32'h1_0000;
+  localparam logic [31:0] SWEEP_LATE = 32'h2_0000;
+  localparam longint HEADROOM_LAG = 8;
+  localparam longint FE_LAG = 10;
 
   // One marker seen or expected at a generator index
   typedef struct {
@@ -69,6 +84,7 @@ module tb_regs_env
     bit     first;
     longint epoch;
     int     n;
+    longint sweep;
   } mark_t;
 
   // One staging write seen at the lanes
@@ -113,6 +129,9 @@ module tb_regs_env
   write_t                         writes       [    $];
   longint                         ready_rise   [    $];
   longint                         landed_at    [    $];
+  longint                         settled_at   [    $];
+  fe_cfg_t                        fe_seen      [longint];
+  int                             headroom_seen[longint];
   longint                         delay_writes [    $];
   bit                             ready_before;
   bit                             push_due;
@@ -136,6 +155,7 @@ module tb_regs_env
   // Test model
   entry_t                         table_model  [    2] [TONES];
   longint                         epoch_model;
+  longint                         sweep_model;
   int                             delay_model;
 
   tbx_regs #(
@@ -213,7 +233,9 @@ module tb_regs_env
       if (desc_push.push) begin
         check(push_due, "descriptor without a window start");
         check_value("descriptor timestamp", longint'(desc_push.desc.timestamp), 8 * push_index);
-        check_value("descriptor sweep", longint'(desc_push.desc.sweep), 0);
+        seen[seen.size()-1].sweep = longint'(desc_push.desc.sweep);
+        check_value("sweep index at a start", longint'(time_rsp.sweep_active),
+                    longint'(desc_push.desc.sweep));
         seen[seen.size()-1].epoch = longint'(desc_push.desc.epoch);
         seen[seen.size()-1].n     = int'(desc_push.desc.n);
         seen[seen.size()-1].first = desc_push.desc.first;
@@ -283,6 +305,16 @@ module tb_regs_env
         landed_at.push_back(cyc);
       end
 
+      if (time_rsp.settings_landed) begin
+        settled_at.push_back(cyc);
+      end
+
+      if (tick.cs_first) begin
+        fe_seen[cyc/2] = fe_cfg;
+      end else begin
+        headroom_seen[cyc/2-HEADROOM_LAG] = int'(headroom);
+      end
+
       if (tone_cfg.delay_wr) begin
         delay_writes.push_back(cyc);
         check_value("delay at its write pulse", longint'(tone_cfg.delay), delay_model);
@@ -323,6 +355,7 @@ module tb_regs_env
     end
     mark.epoch = start ? epoch_model : 0;
     mark.n     = start ? n : 0;
+    mark.sweep = start ? sweep_model : 0;
     want.push_back(mark);
   endfunction
 
@@ -362,6 +395,8 @@ module tb_regs_env
         check_value($sformatf("%s: epoch at %0d", step, want[index].g), seen[index].epoch,
                     want[index].epoch);
         check_value($sformatf("%s: N at %0d", step, want[index].g), seen[index].n, want[index].n);
+        check_value($sformatf("%s: sweep index at %0d", step, want[index].g), seen[index].sweep,
+                    want[index].sweep);
       end
     end
     seen.delete();
@@ -477,8 +512,12 @@ module tb_regs_env
     writes.delete();
     ready_rise.delete();
     landed_at.delete();
+    settled_at.delete();
+    fe_seen.delete();
+    headroom_seen.delete();
     delay_writes.delete();
     epoch_model = 0;
+    sweep_model = 0;
     epoch_seen  = 0;
     count_jump  = 0;
     delay_model = DELAY_RESET;
@@ -665,8 +704,39 @@ module tb_regs_env
     read_expect(STATUS, 32'h04);
   endtask
 
+  // The channel sum takes the shift of generator index g in the second cycle of g + 8
+  task automatic check_headroom(input string label, input longint index, input int old_value,
+                                input int new_value);
+    while (cyc < 2 * (index + HEADROOM_LAG) + 2) begin
+      step();
+    end
+    check(headroom_seen.exists(index - 1) && headroom_seen.exists(index),
+          $sformatf("%s: headroom seen", label));
+    check_value($sformatf("%s: headroom for index %0d", label, index - 1),
+                longint'(headroom_seen[index-1]), longint'(old_value));
+    check_value($sformatf("%s: headroom for index %0d", label, index),
+                longint'(headroom_seen[index]), longint'(new_value));
+  endtask
+
+  // The front end takes the settings of channel sample m in its first cycle
+  task automatic check_front_end(input string label, input longint sample, input fe_cfg_t old_value,
+                                 input fe_cfg_t new_value);
+    while (cyc < 2 * sample + 1) begin
+      step();
+    end
+    check(fe_seen.exists(sample - 1) && fe_seen.exists(sample),
+          $sformatf("%s: front end seen", label));
+    check(fe_seen[sample-1] == old_value,
+          $sformatf("%s: front end before channel sample %0d", label, sample));
+    check(fe_seen[sample] == new_value,
+          $sformatf("%s: front end at channel sample %0d", label, sample));
+  endtask
+
   // Read and write behaviour
   task automatic test_read_write();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
     $display("tb_regs %s: read and write", name);
     write_ok(N_NEXT, 1024);
     read_expect(N_NEXT, 1024);
@@ -688,12 +758,13 @@ module tb_regs_env
     check_value("delay write pulses", delay_writes.size(), 3);
     delay_writes.delete();
 
-    write_ok(HEADROOM, 32'hFFFF_FFFF);
+    apb(1'b1, HEADROOM, 32'hFFFF_FFFF, 4'hF, rdata, error, done_cycle);
+    check(!error, "headroom write");
+    check_headroom("idle headroom write", done_cycle / 2 + 1, 4, 7);
     read_expect(HEADROOM, 7);
-    check(headroom == 3'd7, "headroom output");
-    write_ok(HEADROOM, 2);
+    apb(1'b1, HEADROOM, 2, 4'hF, rdata, error, done_cycle);
+    check_headroom("idle headroom write", done_cycle / 2 + 1, 7, 2);
     read_expect(HEADROOM, 2);
-    check(headroom == 3'd2, "headroom output");
 
     write_ok(FE_CONTROL, 32'h0000_1F32);
     read_expect(FE_CONTROL, 32'h0000_1F32);
@@ -753,7 +824,8 @@ module tb_regs_env
     expect_reject(1'b0, 16'h007C, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h009C, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h00A0, 0, 4'h0, E_ADDRESS);
-    expect_reject(1'b0, 16'h0100, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h00D8, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b1, 16'h00DC, 1, 4'hF, E_ADDRESS);
     expect_reject(1'b0, 16'h7FFC, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h0002, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h8001, 0, 4'h0, E_ADDRESS);
@@ -836,7 +908,7 @@ module tb_regs_env
 
     // Saturate
     @(negedge clk);
-    u_regs.counter[2] = 32'hFFFF_FFFD;
+    u_regs.u_counters.counter[2] = 32'hFFFF_FFFD;
     step();
     repeat (4) begin
       pulse_event(2);
@@ -1190,6 +1262,430 @@ module tb_regs_env
     write_ok(ERROR, '1);
   endtask
 
+  // First window start at or after an index, on a run of boundaries
+  function automatic longint start_from(input longint first, input longint window,
+                                        input longint index);
+    longint boundary;
+    boundary = first;
+    while (boundary < index) begin
+      boundary += window;
+    end
+    return boundary;
+  endfunction
+
+  // Expected word of a swept tone, reduced modulo N
+  function automatic int swept_word(input int w, input longint offset, input int n);
+    longint word;
+    word = (longint'(w) + offset) % longint'(n);
+    return int'((word < 0) ? word + n : word);
+  endfunction
+
+  // Check one sweep pass at the lanes
+  task automatic check_sweep_pass(input string step, input longint ready_cycle, input int bank,
+                                  input int n, input longint offset);
+    entry_t entry;
+    int word;
+    while (cyc < ready_cycle + 2) begin
+      @(negedge clk);
+    end
+    check_value($sformatf("%s: staging writes", step), writes.size(), TONES);
+    foreach (writes[index]) begin
+      entry = table_model[bank][index];
+      word  = swept_word(entry.w, offset, n);
+      check_value($sformatf("%s: tone order", step), writes[index].tone, index);
+      check_value($sformatf("%s: wq of tone %0d (w %0d, offset %0d)", step, index, entry.w,
+                            offset), writes[index].wq, split_q(word, n));
+      check_value($sformatf("%s: wr of tone %0d (w %0d, offset %0d)", step, index, entry.w,
+                            offset), writes[index].wr, split_r(word, n));
+      check_value($sformatf("%s: offset of tone %0d", step, index), writes[index].offset,
+                  entry.offset);
+      check(writes[index].cycle + LANES_LEAD <= ready_cycle, "staging write too late");
+    end
+    writes.delete();
+  endtask
+
+  task automatic check_swept_lanes(input string step, input int bank, input int n,
+                                   input longint offset);
+    for (int tone = 0; tone < TONES; tone++) begin
+      entry_t entry;
+      int word;
+      entry = table_model[bank][tone];
+      word  = swept_word(entry.w, offset, n);
+      check(active[tone].wq == split_q(word, n) && active[tone].wr == split_r(word, n)
+              && active[tone].offset == entry.offset && active[tone].amp == entry.amp
+              && active[tone].enable == entry.enable,
+            $sformatf("%s: lane parameters of tone %0d", step, tone));
+    end
+  endtask
+
+  // Bring up N = 1024 from bank 1 and start, returning the first start
+  task automatic start_short_windows(input string step, output longint first);
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    reset_plain();
+    for (int tone = 0; tone < TONES; tone++) begin
+      write_entry(1, tone, random_entry());
+    end
+    write_ok(N_NEXT, 1024);
+    apb(1'b1, COMMIT, NEW_N | SWAP, 4'hF, rdata, error, done_cycle);
+    check(!error, $sformatf("%s: commit", step));
+    check_staging(step, done_cycle, 1, 1024);
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    check(!error, $sformatf("%s: start", step));
+    first = done_cycle / 2 + 4;
+    expect_mark(first, 1, 0, 0, 1, 1, 1024);
+    wait_index(first + 1);
+    landed_at.delete();
+  endtask
+
+  // Settings written while windows run
+  task automatic test_settings();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint first;
+    longint landing;
+    longint boundary;
+    fe_cfg_t fe_old;
+    fe_cfg_t fe_new;
+    $display("tb_regs %s: settings while windows run", name);
+    start_short_windows("settings setup", first);
+
+    // Held while running, with a write in the last cycle fe_old the start joining
+    apb(1'b1, HEADROOM, 6, 4'hF, rdata, error, done_cycle);
+    check(!error, "headroom write while running");
+    landing = start_from(first, 1024, done_cycle / 2 + 4);
+    read_expect(HEADROOM, 6);
+    read(STATUS, rdata);
+    check(rdata[9], "settings pending fe_new a held write");
+    check_value("headroom held", longint'(headroom), 4);
+    fe_old = fe_cfg;
+    fe_new = fe_cfg;
+    fe_new.iq_gain = 16'sd1234;
+    write_at(2 * landing - 1, IQ_GAIN, 1234, error);
+    check(!error, "gain write in the last cycle fe_old the start");
+    read(STATUS, rdata);
+    check(!rdata[9], "settings pending fe_new the landing");
+    check_value("settings landed", settled_at.size(), 1);
+    check_value("settings landing cycle", settled_at[0], 2 * landing - 1);
+    settled_at.delete();
+    check_headroom("headroom landing", landing, 4, 6);
+    check_front_end("gain landing", landing + DELAY_RESET - FE_LAG, fe_old, fe_new);
+    void'(expect_boundaries(first, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 0, 1, 1024);
+
+    // A write in the first cycle of a start waits for the next one
+    fe_old = fe_cfg;
+    fe_new = fe_cfg;
+    fe_new.dc_enable = 1'b1;
+    fe_new.dc_shift = 4'd4;
+    fe_new.iq_enable = 1'b1;
+    write_ok(FE_CONTROL, 32'h0000_1410);
+    boundary = landing + 1024;
+    read_expect(FE_CONTROL, 32'h0000_1410);
+    check(fe_cfg == fe_old, "front end held while running");
+    write_at(2 * boundary, IQ_PHASE, 32'hFFFF_FFB3, error);
+    check(!error, "phase write in the first cycle of a start");
+    read(STATUS, rdata);
+    check(rdata[9], "settings pending fe_new a write at a start");
+    check_front_end("control landing", boundary + DELAY_RESET - FE_LAG, fe_old, fe_new);
+    expect_mark(boundary, 1, 1, 0, 0, 1, 1024);
+    fe_old = fe_new;
+    fe_new.iq_phase = -16'sd77;
+    check_front_end("phase landing", boundary + 1024 + DELAY_RESET - FE_LAG, fe_old, fe_new);
+    expect_mark(boundary + 1024, 1, 1, 0, 0, 1, 1024);
+    check_value("settings landings", settled_at.size(), 2);
+    check_value("settings landing at the next start", settled_at[1], 2 * (boundary + 1024) - 1);
+    settled_at.delete();
+    boundary += 1024;
+
+    // A restart soon after a landing puts two landings in flight at the front end
+    landing = boundary + 1024;
+    fe_old = fe_cfg;
+    fe_new = fe_cfg;
+    fe_new.iq_gain = 16'sd20000;
+    write_ok(IQ_GAIN, 20000);
+    write_at(2 * (landing + 1), IQ_PHASE, 32'h0000_0321, error);
+    check(!error, "phase write just after a landing");
+    write_at(2 * (landing + 2) + 1, CONTROL, START, error);
+    check(!error, "restart just after a landing");
+    void'(expect_boundaries(boundary, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 0, 1, 1024);
+    expect_mark(landing + 6, 1, 0, 1, 0, 1, 1024);
+    check_front_end("first of two landings", landing + DELAY_RESET - FE_LAG, fe_old, fe_new);
+    fe_old = fe_new;
+    fe_new.iq_phase = 16'sd801;
+    check_front_end("second of two landings", landing + 6 + DELAY_RESET - FE_LAG, fe_old, fe_new);
+    check_value("settings landings around a restart", settled_at.size(), 2);
+    check_value("settings landing before a restart", settled_at[0], 2 * landing - 1);
+    check_value("settings landing at a restart", settled_at[1], 2 * (landing + 6) - 1);
+    settled_at.delete();
+    boundary = landing + 6;
+
+    // Held across a stop, joined while idle, landed at the next start
+    write_ok(HEADROOM, 1);
+    apb(1'b1, CONTROL, STOP, 4'hF, rdata, error, done_cycle);
+    check(!error, "stop with settings pending");
+    landing = start_from(boundary, 1024, done_cycle / 2 + 4);
+    void'(expect_boundaries(boundary, 1024, landing));
+    boundary = landing;
+    expect_mark(boundary, 0, 1, 0, 0, 0, 0);
+    wait_index(boundary + DELAY_RESET + 4);
+    read(STATUS, rdata);
+    check_value("state fe_new the stop", longint'(rdata[1:0]), 0);
+    check(rdata[9], "settings held across the stop");
+    write_ok(HEADROOM, 3);
+    read_expect(HEADROOM, 3);
+    check_value("settings landed while idle", settled_at.size(), 0);
+    check_value("headroom while idle with settings pending", longint'(headroom), 6);
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    check(!error, "start with settings pending");
+    first = done_cycle / 2 + 4;
+    expect_mark(first, 1, 0, 0, 0, 1, 1024);
+    check_headroom("headroom at a start from idle", first, 6, 3);
+    check_value("settings landing at a start from idle", settled_at[0], 2 * first - 1);
+    settled_at.delete();
+
+    // Applied at once while idle with nothing pending
+    apb(1'b1, CONTROL, STOP, 4'hF, rdata, error, done_cycle);
+    check(!error, "stop");
+    boundary = start_from(first, 1024, done_cycle / 2 + 4);
+    void'(expect_boundaries(first, 1024, boundary));
+    expect_mark(boundary, 0, 1, 0, 0, 0, 0);
+    wait_index(boundary + DELAY_RESET + 4);
+    fe_old = fe_cfg;
+    fe_new = fe_cfg;
+    fe_new.iq_gain = -16'sd5;
+    apb(1'b1, IQ_GAIN, 32'h0000_FFFB, 4'hF, rdata, error, done_cycle);
+    check(!error, "idle gain write");
+    check_front_end("idle gain write", done_cycle / 2 + 1, fe_old, fe_new);
+    read(STATUS, rdata);
+    check(!rdata[9], "settings pending fe_new an idle write");
+    check_value("settings landings while idle", settled_at.size(), 0);
+    check_marks("settings while running");
+  endtask
+
+  // Sweep registers, rejections and a full sweep with the return action
+  task automatic test_sweep();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint first;
+    longint landing;
+    longint stage_start;
+    longint ready_cycle;
+    longint arm_cycle;
+    longint boundary;
+    longint delta;
+    longint windows;
+    int steps;
+    $display("tb_regs %s: sweep", name);
+    reset_plain();
+    read_expect(SWEEP_STEP, 0);
+    read_expect(SWEEP_K, 1);
+    read_expect(SWEEP_COUNT, 1);
+    read_expect(SWEEP_END, 0);
+    read_expect(SWEEP_CONTROL, 0);
+    read_expect(SWEEP_STATUS, 0);
+    expect_reject(1'b1, SWEEP_K, 0, 4'hF, E_VALUE);
+    expect_reject(1'b1, SWEEP_K, 65536, 4'hF, E_VALUE);
+    expect_reject(1'b1, SWEEP_COUNT, 0, 4'hF, E_VALUE);
+    expect_reject(1'b1, SWEEP_COUNT, 32'h8000_0001, 4'hF, E_VALUE);
+    expect_reject(1'b1, SWEEP_CONTROL, GO | STOP, 4'hF, E_VALUE);
+    expect_reject(1'b1, SWEEP_STATUS, 0, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, SWEEP_CONTROL, GO, 4'hF, E_SWEEP);
+    write_ok(SWEEP_CONTROL, STOP);
+    write_ok(SWEEP_CONTROL, 0);
+    read_expect(SWEEP_K, 1);
+    read_expect(SWEEP_COUNT, 1);
+
+    start_short_windows("sweep setup", first);
+    apb(1'b1, COMMIT, NEW_N, 4'hF, rdata, error, done_cycle);
+    check(!error, "commit before the sweep");
+    expect_reject(1'b1, SWEEP_CONTROL, GO, 4'hF, E_SWEEP);
+    check_staging("change before the sweep", done_cycle, 1, 1024);
+    boundary = start_from(first, 1024, (done_cycle + 1 + TONES + PIPE_TAIL) / 2 + 4);
+    wait_index(boundary + 1);
+    void'(expect_boundaries(first, 1024, boundary));
+    expect_mark(boundary, 1, 1, 0, 1, 1, 1024);
+    check_marks("change before the sweep");
+    landed_at.delete();
+
+    // Run K = 3 for three steps and return
+    delta = longint'($urandom_range(0, 65535)) - 32768;
+    windows = 3;
+    steps = 3;
+    write_ok(SWEEP_STEP, {16'hA5A5, 16'(delta)});
+    read_expect(SWEEP_STEP, {16'h0000, 16'(delta)});
+    write_ok(SWEEP_K, 32'(windows));
+    write_ok(SWEEP_COUNT, 32'(steps));
+    write_ok(SWEEP_END, 32'hFFFF_FFFF);
+    read_expect(SWEEP_END, RETURN);
+    apb(1'b1, SWEEP_CONTROL, GO, 4'hF, rdata, error, done_cycle);
+    check(!error, "GO");
+    stage_start = done_cycle + 1;
+    ready_cycle = stage_start + TONES + PIPE_TAIL;
+    arm_cycle = ready_cycle;
+    read_expect(SWEEP_STATUS, SWEEP_RUNNING);
+    read(STATUS, rdata);
+    check_value("STATUS during the first pass", longint'(rdata & 32'h7F8),
+                longint'(STATUS_SWEEP | 32'h58));
+    expect_reject(1'b1, COMMIT, SWAP, 4'hF, E_SWEEP);
+    expect_reject(1'b1, SWEEP_CONTROL, GO, 4'hF, E_SWEEP);
+    apb(1'b1, entry_address(0, 3, 0), 32'h0001_0002, 4'hF, rdata, error, done_cycle);
+    check(!error, "shadow word 0 during a sweep pass");
+    apb(1'b1, entry_address(0, 3, 1), 32'h15, 4'hF, rdata, error, done_cycle);
+    check(!error && done_cycle < stage_start + TONES, "shadow write waited for a sweep pass");
+    table_model[0][3] = '{w: 2, offset: 1, amp: 5, enable: 1'b1};
+    write_ok(N_NEXT, 2048);
+    write_ok(SWEEP_K, 7);
+
+    for (int step = 1; step <= steps + 1; step++) begin
+      longint offset;
+      offset = (step <= steps) ? delta * step : 0;
+      check_sweep_pass($sformatf("sweep step %0d", step), ready_cycle, 1, 1024, offset);
+      landing = start_from(boundary, 1024, arm_cycle / 2 + 4);
+      wait_index(landing + 1);
+      check_value($sformatf("sweep step %0d: change_ready rises", step), ready_rise.size(), 1);
+      check_value($sformatf("sweep step %0d: change_ready cycle", step), ready_rise[0],
+                  arm_cycle);
+      ready_rise.delete();
+      check_value($sformatf("sweep step %0d: landings", step), landed_at.size(), 1);
+      check_value($sformatf("sweep step %0d: landing cycle", step), landed_at[0],
+                  2 * landing - 1);
+      landed_at.delete();
+      if (step > 1) begin
+        check_value($sformatf("sweep step %0d: windows per step", step), landing - boundary,
+                    windows * 1024);
+      end
+      void'(expect_boundaries(boundary, 1024, landing));
+      sweep_model = (step <= steps) ? step : 0;
+      expect_mark(landing, 1, 1, 0, 1, 1, 1024);
+      check_marks($sformatf("sweep step %0d", step));
+      check_swept_lanes($sformatf("sweep step %0d", step), 1, 1024, offset);
+      read_expect(SWEEP_STATUS, ((step <= steps) ? SWEEP_RUNNING : 0) | 32'(sweep_model));
+      boundary = landing;
+      stage_start = 2 * landing;
+      ready_cycle = stage_start + TONES + PIPE_TAIL;
+      arm_cycle = 2 * (landing + (windows - 1) * 1024);
+      if (arm_cycle < ready_cycle) begin
+        arm_cycle = ready_cycle;
+      end
+    end
+    read(STATUS, rdata);
+    check_value("STATUS after the sweep", longint'(rdata & 32'h7F8), 32'h40);
+    read_expect(N_NEXT, 2048);
+    read_expect(SWEEP_K, 7);
+    wait_index(boundary + 1024 + 1);
+    check_value("landings after the sweep", landed_at.size(), 0);
+    check_value("passes after the sweep", writes.size(), 0);
+    void'(expect_boundaries(boundary, 1024, boundary + 1025));
+    check_marks("after the sweep");
+  endtask
+
+  // Stops in the middle of a pass, and a step that lands late
+  task automatic test_sweep_stops();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint first;
+    longint landing;
+    longint boundary;
+    longint ready_cycle;
+    longint delta;
+    $display("tb_regs %s: sweep stops and a late step", name);
+    start_short_windows("sweep stop setup", first);
+    wait_index(first + 1);
+    check_marks("sweep stop setup");
+
+    // Sweep STOP while the second pass reads the table
+    delta = longint'($urandom_range(0, 65535)) - 32768;
+    write_ok(SWEEP_STEP, 32'(16'(delta)));
+    write_ok(SWEEP_K, 1);
+    write_ok(SWEEP_COUNT, 2);
+    write_ok(SWEEP_END, 0);
+    apb(1'b1, SWEEP_CONTROL, GO, 4'hF, rdata, error, done_cycle);
+    check(!error, "GO");
+    ready_cycle = done_cycle + 1 + TONES + PIPE_TAIL;
+    check_sweep_pass("stopped sweep step 1", ready_cycle, 1, 1024, delta);
+    landing = start_from(first, 1024, ready_cycle / 2 + 4);
+    void'(expect_boundaries(first, 1024, landing));
+    sweep_model = 1;
+    expect_mark(landing, 1, 1, 0, 1, 1, 1024);
+    write_at(2 * landing + 10, SWEEP_CONTROL, STOP, error);
+    check(!error, "sweep STOP during a pass");
+    read(STATUS, rdata);
+    check_value("STATUS after a sweep STOP", longint'(rdata & 32'h7F8), 32'h40);
+    read_expect(SWEEP_STATUS, 1);
+    wait_index(landing + 2 * 1024 + 1);
+    void'(expect_boundaries(landing, 1024, landing + 2 * 1024 + 1));
+    check_value("landings after a sweep STOP", landed_at.size(), 1);
+    check_value("staging writes after a sweep STOP", writes.size(), 0);
+    landed_at.delete();
+    check_marks("sweep STOP during a pass");
+    ready_rise.delete();
+
+    // Commit to return the tones to the table words
+    apb(1'b1, COMMIT, NEW_N, 4'hF, rdata, error, done_cycle);
+    check(!error, "commit after a sweep STOP");
+    check_staging("commit after a sweep STOP", done_cycle, 1, 1024);
+    boundary = start_from(landing, 1024, (done_cycle + 1 + TONES + PIPE_TAIL) / 2 + 4);
+    void'(expect_boundaries(landing + 2 * 1024, 1024, boundary));
+    sweep_model = 0;
+    expect_mark(boundary, 1, 1, 0, 1, 1, 1024);
+    wait_index(boundary + 1);
+    check_marks("commit after a sweep STOP");
+    check_lanes("commit after a sweep STOP", 1, 1024);
+    landed_at.delete();
+
+    // Engine stop while the first pass runs
+    apb(1'b1, SWEEP_CONTROL, GO, 4'hF, rdata, error, done_cycle);
+    check(!error, "GO");
+    ready_cycle = done_cycle + 20;
+    write_at(ready_cycle, CONTROL, STOP, error);
+    check(!error, "engine stop during a sweep pass");
+    read(STATUS, rdata);
+    check_value("STATUS after an engine stop", longint'(rdata & 32'h7F8), 32'h40);
+    read_expect(SWEEP_STATUS, 0);
+    landing = start_from(boundary, 1024, ready_cycle / 2 + 4);
+    void'(expect_boundaries(boundary, 1024, landing));
+    expect_mark(landing, 0, 1, 0, 0, 0, 0);
+    wait_index(landing + DELAY_RESET + 4);
+    check_value("landings after an engine stop", landed_at.size(), 0);
+    check_value("staging writes after an engine stop", writes.size(), 0);
+    check_marks("engine stop during a sweep pass");
+    ready_rise.delete();
+
+    // A restart just before the K-th start makes the step late
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    check(!error, "start");
+    first = done_cycle / 2 + 4;
+    expect_mark(first, 1, 0, 0, 0, 1, 1024);
+    write_ok(SWEEP_K, 2);
+    apb(1'b1, SWEEP_CONTROL, GO, 4'hF, rdata, error, done_cycle);
+    check(!error, "GO");
+    ready_cycle = done_cycle + 1 + TONES + PIPE_TAIL;
+    landing = start_from(first, 1024, ready_cycle / 2 + 4);
+    void'(expect_boundaries(first, 1024, landing));
+    sweep_model = 1;
+    expect_mark(landing, 1, 1, 0, 1, 1, 1024);
+    write_at(2 * (landing + 1024 - 2) + 1, CONTROL, START, error);
+    check(!error, "restart two samples after the K-1-th start");
+    expect_mark(landing + 1024, 1, 1, 0, 0, 0, 1024);
+    expect_mark(landing + 1024 + 2, 1, 0, 1, 0, 1, 1024);
+    sweep_model = 2;
+    expect_mark(landing + 2 * 1024 + 2, 1, 1, 0, 1, 1, 1024);
+    wait_index(landing + 2 * 1024 + 3);
+    check_marks("late step");
+    check_value("landings of the late sweep", landed_at.size(), 2);
+    check_value("late landing cycle", landed_at[1], 2 * (landing + 2 * 1024 + 2) - 1);
+    read_expect(SWEEP_STATUS, SWEEP_LATE | 2);
+    landed_at.delete();
+    writes.delete();
+    ready_rise.delete();
+  endtask
+
   // Carry into the high half of the sample counter
   // The low half is loaded close to its wrap with the step checks off, because a jump of the
   // counter is what they catch.
@@ -1237,6 +1733,9 @@ module tb_regs_env
     test_staging();
     test_sequencer();
     test_count_high();
+    test_settings();
+    test_sweep();
+    test_sweep_stops();
 
     $display("tb_regs %s: done", name);
     done = 1'b1;

@@ -1,0 +1,194 @@
+// Headroom and front-end settings
+
+module tbx_settings
+  import tbx_pkg::*;
+#(
+    parameter type req_t = logic,
+    parameter type rsp_t = logic
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  req_t req,
+    output rsp_t rsp
+);
+
+  localparam logic [HEADROOM_BITS-1:0] HEADROOM_INIT = HEADROOM_BITS'(4);
+  localparam fe_cfg_t FE_INIT = '{
+      input_sel: INPUT_ADC,
+      dc_enable: 1'b0,
+      dc_freeze: 1'b0,
+      dc_shift: 4'd0,
+      iq_enable: 1'b0,
+      iq_gain: 16'sd16384,
+      iq_phase: 16'sd0
+  };
+
+  // The channel sum takes the headroom of generator index g in channel sample g + 8, and the
+  // front end takes its settings for channel sample m in the first cycle of m.
+  localparam int unsigned HEADROOM_STAGES = LAT_TONE + LAT_CSUM;
+  localparam logic [DELAY_BITS-1:0] FE_LEAD = DELAY_BITS'(LAT_ANLY);
+
+  // A restart four channel samples after a landing can land settings again before the
+  // front end has taken the first ones, so two landings can be in flight.
+  localparam int unsigned FE_SLOTS = 2;
+
+  logic                        write;
+  logic                        held;
+  logic                        pending;
+  logic    [HEADROOM_BITS-1:0] headroom_written;
+  fe_cfg_t                     fe_written;
+  logic    [HEADROOM_BITS-1:0] headroom_next;
+  fe_cfg_t                     fe_next;
+  logic    [HEADROOM_BITS-1:0] headroom_now;
+  logic    [HEADROOM_BITS-1:0] headroom_line    [HEADROOM_STAGES];
+  fe_cfg_t                     fe_slot          [       FE_SLOTS];
+  logic    [     FE_SLOTS-1:0] fe_armed;
+  logic    [   DELAY_BITS-1:0] fe_left          [       FE_SLOTS];
+  fe_cfg_t                     fe_apply;
+  logic                        fe_take;
+
+  // Merge this cycle's write
+  assign write = req.write_headroom || req.write_control || req.write_gain || req.write_phase;
+  assign held  = (req.state != SEQ_IDLE) || pending;
+
+  always_comb begin
+    headroom_next = headroom_written;
+    fe_next       = fe_written;
+    if (req.write_headroom) begin
+      headroom_next = req.headroom;
+    end
+    if (req.write_control) begin
+      fe_next.input_sel = req.fields.input_sel;
+      fe_next.dc_enable = req.fields.dc_enable;
+      fe_next.dc_freeze = req.fields.dc_freeze;
+      fe_next.dc_shift  = req.fields.dc_shift;
+      fe_next.iq_enable = req.fields.iq_enable;
+    end
+    if (req.write_gain) begin
+      fe_next.iq_gain = req.fields.iq_gain;
+    end
+    if (req.write_phase) begin
+      fe_next.iq_phase = req.fields.iq_phase;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      headroom_written <= HEADROOM_INIT;
+      fe_written       <= FE_INIT;
+    end else begin
+      headroom_written <= headroom_next;
+      fe_written       <= fe_next;
+    end
+  end
+
+  // Hold settings while windows run and land them at a window start
+  // A write in the cycle of the landing pulse is the last one before the start, so it joins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending      <= 1'b0;
+      headroom_now <= HEADROOM_INIT;
+    end else begin
+      if (req.landed) begin
+        pending <= 1'b0;
+      end else if (write && held) begin
+        pending <= 1'b1;
+      end
+      if (req.landed || (write && !held)) begin
+        headroom_now <= headroom_next;
+      end
+    end
+  end
+
+  // Count each front-end landing down to channel sample s + D - 10
+  // Every landing waits the same time, so the older slot always fires first. Landings come in
+  // the second cycle of a channel sample and the count steps in the first, so they never meet.
+  assign fe_take = fe_armed[0] && req.cs_first && fe_left[0] == DELAY_BITS'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_apply <= FE_INIT;
+      fe_armed <= '0;
+      for (int slot = 0; slot < FE_SLOTS; slot++) begin
+        fe_slot[slot] <= FE_INIT;
+        fe_left[slot] <= '0;
+      end
+    end else if (req.landed) begin
+      if (fe_armed[0]) begin
+        fe_slot[1]  <= fe_next;
+        fe_left[1]  <= req.delay - FE_LEAD;
+        fe_armed[1] <= 1'b1;
+      end else begin
+        fe_slot[0]  <= fe_next;
+        fe_left[0]  <= req.delay - FE_LEAD;
+        fe_armed[0] <= 1'b1;
+      end
+    end else if (write && !held) begin
+      fe_apply <= fe_next;
+    end else if (fe_take) begin
+      fe_apply    <= fe_slot[0];
+      fe_slot[0]  <= fe_slot[1];
+      fe_left[0]  <= fe_left[1] - 1'b1;
+      fe_armed[0] <= fe_armed[1];
+      fe_armed[1] <= 1'b0;
+    end else if (req.cs_first) begin
+      for (int slot = 0; slot < FE_SLOTS; slot++) begin
+        if (fe_armed[slot]) begin
+          fe_left[slot] <= fe_left[slot] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Delay the headroom to the channel sum's index
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < HEADROOM_STAGES; stage++) begin
+        headroom_line[stage] <= HEADROOM_INIT;
+      end
+    end else if (req.cs_first) begin
+      headroom_line[0] <= headroom_now;
+      for (int stage = 1; stage < HEADROOM_STAGES; stage++) begin
+        headroom_line[stage] <= headroom_line[stage-1];
+      end
+    end
+  end
+
+  assign rsp.headroom_written = headroom_written;
+  assign rsp.fe_written       = fe_written;
+  assign rsp.pending          = pending;
+  assign rsp.headroom         = headroom_line[HEADROOM_STAGES-1];
+  assign rsp.fe_cfg           = fe_apply;
+
+`ifndef SYNTHESIS
+  // Keep the reset off the sampled signals
+  logic checks_off;
+  assign checks_off = !rst_n;
+
+  a_landed_pending :
+  assert property (@(posedge clk) disable iff (checks_off) req.landed |-> pending)
+  else $error("tbx_settings: settings landed with none pending");
+
+  a_landed_at_second_cycle :
+  assert property (@(posedge clk) disable iff (checks_off) req.landed |-> !req.cs_first)
+  else $error("tbx_settings: landing pulse in the first cycle of a channel sample");
+
+  a_slots_free :
+  assert property (@(posedge clk) disable iff (checks_off) req.landed |-> !fe_armed[1])
+  else $error("tbx_settings: a third front-end landing while two were in flight");
+
+  a_idle_write_alone :
+  assert property (@(posedge clk) disable iff (checks_off) (write && !held) |-> fe_armed == '0)
+  else $error("tbx_settings: idle write while a landing was in flight");
+
+  a_slots_in_order :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fe_armed[1] |-> fe_armed[0] && fe_left[0] < fe_left[1])
+  else $error("tbx_settings: front-end landings out of order");
+
+  a_delay_legal :
+  assert property (@(posedge clk) disable iff (checks_off) req.landed |-> req.delay > FE_LEAD)
+  else $error("tbx_settings: reference delay too short for the front-end landing");
+`endif
+
+endmodule
