@@ -37,8 +37,16 @@ module tbx_anly
   localparam int unsigned STRETCH_BITS = $clog2(WINDOW_GROUPS);
   localparam int unsigned SEEN_BITS = $clog2(WINDOW_GROUPS + 2);
   localparam int unsigned TREE_DEPTH = 3;
+  // Cycles by which in.first follows the time base, through the front end
+  localparam int unsigned FRONT_END_CYCLES = 10;
 
-  localparam logic signed [SUM_BITS-1:0] BRANCH_HALF = SUM_BITS'(1) <<< (BRANCH_FRAC - 1);
+  localparam int unsigned LOW_BITS = BRANCH_FRAC + 2;
+  localparam int unsigned CARRY_BITS = 3;
+  localparam int unsigned FINISH_CARRY_BITS = 2;
+  localparam int unsigned SAMPLE_SPLIT = 8;
+  localparam int unsigned HIGH_PP_BITS = SAMPLE_BITS - SAMPLE_SPLIT + PROTO_BITS;
+  localparam int unsigned LOW_PP_BITS = SAMPLE_SPLIT + 1 + PROTO_BITS;
+  localparam int unsigned PP_SHIFT = BRANCH_FRAC - SAMPLE_SPLIT;
   localparam logic signed [ROUND_BITS-1:0] OUT_HALF = ROUND_BITS'(1) <<< (OUT_FRAC - 1);
   localparam logic [STRETCH_BITS-1:0] STRETCH = STRETCH_BITS'(WINDOW_GROUPS - 1);
   localparam logic [SEEN_BITS-1:0] SEEN_WARM = SEEN_BITS'(WINDOW_GROUPS + 1);
@@ -52,8 +60,26 @@ module tbx_anly
   typedef logic signed [SAMPLE_BITS-1:0] sample_t;
   typedef logic signed [PROTO_BITS-1:0] coef_t;
   typedef logic signed [PROD_BITS-1:0] prod_t;
-  typedef logic signed [SUM_BITS-1:0] sum_t;
   typedef logic signed [BRANCH_BITS-1:0] branch_t;
+  typedef logic [BRANCH_FRAC-1:0] frac_t;
+  typedef logic [LOW_BITS-1:0] low_t;
+
+  // An older tap's product, kept as the partial products of the high and the low
+  // byte of the sample: high * 2^SAMPLE_SPLIT + low
+  typedef struct packed {
+    logic signed [HIGH_PP_BITS-1:0] high;
+    logic signed [LOW_PP_BITS-1:0]  low;
+  } pprod_t;
+
+  // A sum kept as high * 2^BRANCH_FRAC + low, where the top bits of low are carries
+  // that the next level moves into its high half. Every add is then at most 18 bits.
+  typedef struct packed {
+    branch_t high;
+    low_t    low;
+  } part_t;
+
+  localparam pprod_t BRANCH_HALF = '{high: '0, low: LOW_PP_BITS'(1) << (BRANCH_FRAC - 1)};
+
   typedef logic signed [FFT_OUT_BITS-1:0] bin_t;
   typedef logic signed [WIDE_BITS-1:0] wide_t;
 
@@ -86,6 +112,59 @@ module tbx_anly
     return offset + int'(LANES) * word_of(offset);
   endfunction
 
+  function automatic pprod_t multiply(input sample_t sample, input coef_t coef);
+    logic signed [SAMPLE_BITS-SAMPLE_SPLIT-1:0] sample_high;
+    logic signed [              SAMPLE_SPLIT:0] sample_low;
+    pprod_t                                     product;
+    sample_high  = sample[SAMPLE_BITS-1:SAMPLE_SPLIT];
+    sample_low   = {1'b0, sample[SAMPLE_SPLIT-1:0]};
+    product.high = HIGH_PP_BITS'(sample_high) * HIGH_PP_BITS'(coef);
+    product.low  = LOW_PP_BITS'(sample_low) * LOW_PP_BITS'(coef);
+    return product;
+  endfunction
+
+  // Each of the four terms below the cut is under 2^BRANCH_FRAC, so their sum fits low_t
+  function automatic part_t add_products(input pprod_t a, input pprod_t b);
+    frac_t a_high_cut;
+    frac_t b_high_cut;
+    part_t sum;
+    a_high_cut = {a.high[PP_SHIFT-1:0], SAMPLE_SPLIT'(0)};
+    b_high_cut = {b.high[PP_SHIFT-1:0], SAMPLE_SPLIT'(0)};
+    sum.high = branch_t'(a.high >>> PP_SHIFT) + branch_t'(b.high >>> PP_SHIFT)
+        + branch_t'(a.low >>> BRANCH_FRAC) + branch_t'(b.low >>> BRANCH_FRAC);
+    sum.low = low_t'(a_high_cut) + low_t'(b_high_cut) + low_t'(frac_t'(a.low))
+        + low_t'(frac_t'(b.low));
+    return sum;
+  endfunction
+
+  function automatic part_t add_parts(input part_t a, input part_t b);
+    logic  [CARRY_BITS-1:0] carries;
+    part_t                  sum;
+    carries = CARRY_BITS'(a.low[LOW_BITS-1:BRANCH_FRAC])
+        + CARRY_BITS'(b.low[LOW_BITS-1:BRANCH_FRAC]);
+    sum.high = a.high + b.high + branch_t'(carries);
+    sum.low = low_t'(frac_t'(a.low)) + low_t'(frac_t'(b.low));
+    return sum;
+  endfunction
+
+  // The low halves carry 0, 1 or 2 into the high half. The three high sums are formed
+  // beside the low add and the carry picks one, so that the two adds do not chain.
+  function automatic branch_t finish(input part_t older, input prod_t late);
+    logic    [FINISH_CARRY_BITS-1:0] carry;
+    branch_t                         high_plus_0;
+    branch_t                         high_plus_1;
+    branch_t                         high_plus_2;
+    carry       = FINISH_CARRY_BITS'((older.low + low_t'(frac_t'(late))) >> BRANCH_FRAC);
+    high_plus_0 = older.high + branch_t'(late >>> BRANCH_FRAC);
+    high_plus_1 = older.high + branch_t'(late >>> BRANCH_FRAC) + branch_t'(1);
+    high_plus_2 = older.high + branch_t'(late >>> BRANCH_FRAC) + branch_t'(2);
+    case (carry)
+      2'd0: return high_plus_0;
+      2'd1: return high_plus_1;
+      default: return high_plus_2;
+    endcase
+  endfunction
+
   function automatic sample_t clamp(input wide_t value);
     if (value > SAMPLE_MAX) begin
       return sample_t'(SAMPLE_MAX);
@@ -100,15 +179,15 @@ module tbx_anly
 
   conv_word_t                    hist_q          [ 1:HIST_WORDS];
   conv_word_t                    window          [ HIST_WORDS+1];
-  prod_t                         early_re_q      [        SLOTS] [EARLY_TAPS];
-  prod_t                         early_im_q      [        SLOTS] [EARLY_TAPS];
-  sum_t                          level1_re_q     [        SLOTS] [    TAPS/2];
-  sum_t                          level1_im_q     [        SLOTS] [    TAPS/2];
-  sum_t                          level2_re_q     [        SLOTS] [    TAPS/4];
-  sum_t                          level2_im_q     [        SLOTS] [    TAPS/4];
+  pprod_t                        early_re_q      [        SLOTS] [EARLY_TAPS];
+  pprod_t                        early_im_q      [        SLOTS] [EARLY_TAPS];
+  part_t                         level1_re_q     [        SLOTS] [    TAPS/2];
+  part_t                         level1_im_q     [        SLOTS] [    TAPS/2];
+  part_t                         level2_re_q     [        SLOTS] [    TAPS/4];
+  part_t                         level2_im_q     [        SLOTS] [    TAPS/4];
   logic       [  TREE_DEPTH-1:0] tree_first_q;
-  sum_t                          older_re_q      [     BRANCHES];
-  sum_t                          older_im_q      [     BRANCHES];
+  part_t                         older_re_q      [     BRANCHES];
+  part_t                         older_im_q      [     BRANCHES];
   prod_t                         late_first_re_q [        SLOTS];
   prod_t                         late_first_im_q [        SLOTS];
   prod_t                         late_second_re_q[        SLOTS];
@@ -167,8 +246,8 @@ module tbx_anly
       assign coef   = in.first ? COEF_FIRST : COEF_SECOND;
 
       always_ff @(posedge clk) begin
-        early_re_q[slot][tap-1] <= PROD_BITS'(sample.re) * PROD_BITS'(coef);
-        early_im_q[slot][tap-1] <= PROD_BITS'(sample.im) * PROD_BITS'(coef);
+        early_re_q[slot][tap-1] <= multiply(sample.re, coef);
+        early_im_q[slot][tap-1] <= multiply(sample.im, coef);
       end
     end
   end
@@ -177,16 +256,22 @@ module tbx_anly
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int pair = 0; pair < TAPS / 2 - 1; pair++) begin
-        level1_re_q[slot][pair] <= SUM_BITS'(early_re_q[slot][2*pair])
-            + SUM_BITS'(early_re_q[slot][2*pair+1]);
-        level1_im_q[slot][pair] <= SUM_BITS'(early_im_q[slot][2*pair])
-            + SUM_BITS'(early_im_q[slot][2*pair+1]);
+        level1_re_q[slot][pair] <= add_products(
+            early_re_q[slot][2*pair], early_re_q[slot][2*pair+1]
+        );
+        level1_im_q[slot][pair] <= add_products(
+            early_im_q[slot][2*pair], early_im_q[slot][2*pair+1]
+        );
       end
-      level1_re_q[slot][TAPS/2-1] <= SUM_BITS'(early_re_q[slot][EARLY_TAPS-1]) + BRANCH_HALF;
-      level1_im_q[slot][TAPS/2-1] <= SUM_BITS'(early_im_q[slot][EARLY_TAPS-1]) + BRANCH_HALF;
+      level1_re_q[slot][TAPS/2-1] <= add_products(early_re_q[slot][EARLY_TAPS-1], BRANCH_HALF);
+      level1_im_q[slot][TAPS/2-1] <= add_products(early_im_q[slot][EARLY_TAPS-1], BRANCH_HALF);
       for (int pair = 0; pair < TAPS / 4; pair++) begin
-        level2_re_q[slot][pair] <= level1_re_q[slot][2*pair] + level1_re_q[slot][2*pair+1];
-        level2_im_q[slot][pair] <= level1_im_q[slot][2*pair] + level1_im_q[slot][2*pair+1];
+        level2_re_q[slot][pair] <= add_parts(
+            level1_re_q[slot][2*pair], level1_re_q[slot][2*pair+1]
+        );
+        level2_im_q[slot][pair] <= add_parts(
+            level1_im_q[slot][2*pair], level1_im_q[slot][2*pair+1]
+        );
       end
     end
   end
@@ -203,11 +288,11 @@ module tbx_anly
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (tree_first_q[TREE_DEPTH-1]) begin
-        older_re_q[slot] <= level2_re_q[slot][0] + level2_re_q[slot][1];
-        older_im_q[slot] <= level2_im_q[slot][0] + level2_im_q[slot][1];
+        older_re_q[slot] <= add_parts(level2_re_q[slot][0], level2_re_q[slot][1]);
+        older_im_q[slot] <= add_parts(level2_im_q[slot][0], level2_im_q[slot][1]);
       end else begin
-        older_re_q[SLOTS+slot] <= level2_re_q[slot][0] + level2_re_q[slot][1];
-        older_im_q[SLOTS+slot] <= level2_im_q[slot][0] + level2_im_q[slot][1];
+        older_re_q[SLOTS+slot] <= add_parts(level2_re_q[slot][0], level2_re_q[slot][1]);
+        older_im_q[SLOTS+slot] <= add_parts(level2_im_q[slot][0], level2_im_q[slot][1]);
       end
     end
   end
@@ -257,10 +342,8 @@ module tbx_anly
   always_ff @(posedge clk) begin
     if (!in.first) begin
       for (int branch = 0; branch < BRANCHES; branch++) begin
-        branch_re_q[branch] <= branch_t'((older_re_q[branch] + SUM_BITS'(late_re[branch]))
-            >>> BRANCH_FRAC);
-        branch_im_q[branch] <= branch_t'((older_im_q[branch] + SUM_BITS'(late_im[branch]))
-            >>> BRANCH_FRAC);
+        branch_re_q[branch] <= finish(older_re_q[branch], late_re[branch]);
+        branch_im_q[branch] <= finish(older_im_q[branch], late_im[branch]);
       end
     end
   end
@@ -281,12 +364,14 @@ module tbx_anly
   assign warm = (seen_q == SEEN_WARM);
 
   tbx_fft16 #(
-      .CFG     (CFG),
-      .IN_BITS (BRANCH_BITS),
-      .OUT_BITS(FFT_OUT_BITS)
+      .CFG       (CFG),
+      .IN_BITS   (BRANCH_BITS),
+      .OUT_BITS  (FFT_OUT_BITS),
+      .TICK_DELAY(FRONT_END_CYCLES + 1)
   ) u_fft (
       .clk      (clk),
       .rst_n    (rst_n),
+      .tick     (tick),
       .in_valid (fft_in_valid_q),
       .in_re    (branch_re_q),
       .in_im    (branch_im_q),
@@ -375,9 +460,37 @@ module tbx_anly
   logic checks_off;
   assign checks_off = !rst_n;
 
+  // Follow counter loads down the front end and the transform
+  // A load that shortens a channel sample gives two first cycles in a row, the second of them in
+  // the load cycle. in.first shows them FRONT_END_CYCLES cycles later and fft_out_valid, which marks
+  // second cycles, OUTPUT_DELAY cycles later, so its last mark on the old phase comes
+  // OUTPUT_DELAY - 2 cycles after the load. Bit k of load_q turns off a check of the cycle k cycles
+  // after the load, because disable iff sees the values that follow the clock edge.
+  localparam int unsigned OUTPUT_DELAY = FRONT_END_CYCLES + 1 + FFT_LATENCY;
+
+  logic [   TIME_BITS-1:0] count_before;
+  logic [OUTPUT_DELAY-2:0] load_q;
+  logic [OUTPUT_DELAY-1:0] load_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_before <= '0 - TIME_BITS'(SAMPLES_PER_CYCLE);
+      load_q       <= '0;
+    end else begin
+      count_before <= tick.count;
+      load_q <= {
+        load_q[OUTPUT_DELAY-3:0], tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)
+      };
+    end
+  end
+
   if (TAPS != 8 || PROTO_TAPS != TAPS * BRANCHES) begin : g_taps_check
     $error("tbx_anly: the tap schedule is written for 8 taps of 16 branches");
   end
+
+  // Also skip on the neighbouring bit, because simulators differ in whether disable iff sees
+  // the values before or after the clock edge.
+  assign load_seen = {load_q, tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)};
 
   a_flag_known :
   assert property (@(posedge clk) disable iff (checks_off) !$isunknown(out.ovr))
@@ -388,7 +501,11 @@ module tbx_anly
   else $error("tbx_anly: unknown input control");
 
   a_words_alternate :
-  assert property (@(posedge clk) disable iff (checks_off) warm |-> in.first != $past(in.first))
+  assert property (@(posedge clk) disable iff (checks_off || load_seen[FRONT_END_CYCLES + 1]
+      || load_seen[FRONT_END_CYCLES])
+      warm |-> in.first != $past(
+      in.first
+  ))
   else $error("tbx_anly: input words out of step");
 
   a_transform_latency :
@@ -403,7 +520,8 @@ module tbx_anly
   else $error("tbx_anly: transform output without a matching input");
 
   a_output_at_boundary :
-  assert property (@(posedge clk) disable iff (checks_off) fft_out_valid |-> !tick.cs_first)
+  assert property (@(posedge clk) disable iff (checks_off || load_seen != '0)
+      fft_out_valid |-> !tick.cs_first)
   else $error("tbx_anly: output does not change at a channel-sample start");
 
   a_branches_known :

@@ -6,16 +6,22 @@ module tbx_fft16 #(
     parameter tbx_pkg::cfg_t CFG = tbx_pkg::CFG_PRODUCT,
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned IN_BITS = 16,
-    parameter int unsigned OUT_BITS = IN_BITS + 5
+    parameter int unsigned OUT_BITS = IN_BITS + 5,
+    // Cycles by which in_valid follows the time base, for the checks only
+    parameter int unsigned TICK_DELAY = 1
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       in_valid,
-    input  logic signed [ IN_BITS-1:0] in_re    [16],
-    input  logic signed [ IN_BITS-1:0] in_im    [16],
-    output logic                       out_valid,
-    output logic signed [OUT_BITS-1:0] out_re   [16],
-    output logic signed [OUT_BITS-1:0] out_im   [16]
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // The time base only lets the checks skip a counter load
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tbx_pkg::tick_t                tick,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          in_valid,
+    input  logic signed    [ IN_BITS-1:0] in_re    [16],
+    input  logic signed    [ IN_BITS-1:0] in_im    [16],
+    output logic                          out_valid,
+    output logic signed    [OUT_BITS-1:0] out_re   [16],
+    output logic signed    [OUT_BITS-1:0] out_im   [16]
 );
 
   localparam int unsigned FFT_LATENCY = 7;
@@ -26,11 +32,19 @@ module tbx_fft16 #(
   localparam int unsigned B_BITS = IN_BITS + 3;
   localparam int unsigned TWIDDLE_BITS = 16;
   localparam int unsigned TWIDDLE_FRAC = 14;
-  localparam int unsigned PROD_BITS = A_BITS + TWIDDLE_BITS;
   localparam int unsigned QUARTER_BITS = B_BITS + 1;
   localparam int unsigned F_BITS = B_BITS + 2;
 
-  localparam logic signed [PROD_BITS-1:0] TWIDDLE_HALF = PROD_BITS'(1 << (TWIDDLE_FRAC - 1));
+  // Each twiddle product is formed as two partial products, of the low SPLIT_BITS bits
+  // of A and of the rest, which keeps every carry chain under 30 bits.
+  localparam int unsigned SPLIT_BITS = 10;
+  localparam int unsigned SPLIT_SHIFT = TWIDDLE_FRAC - SPLIT_BITS;
+  localparam int unsigned LOW_PROD_BITS = SPLIT_BITS + 1 + TWIDDLE_BITS;
+  localparam int unsigned HIGH_PROD_BITS = A_BITS - SPLIT_BITS + TWIDDLE_BITS;
+  localparam int unsigned LOW_FULL_BITS = LOW_PROD_BITS + 2;
+  localparam int unsigned HIGH_FULL_BITS = HIGH_PROD_BITS + 1;
+
+  localparam logic signed [LOW_FULL_BITS-1:0] TWIDDLE_HALF = LOW_FULL_BITS'(1 << (TWIDDLE_FRAC - 1));
 
   // Twiddles T[k] for k = 0 to 9
   localparam logic signed [TWIDDLE_BITS-1:0] TWIDDLE_RE[10] = '{
@@ -71,14 +85,6 @@ module tbx_fft16 #(
 
   logic signed [A_BITS-1:0] a_re[RADIX][RADIX];
   logic signed [A_BITS-1:0] a_im[RADIX][RADIX];
-
-  logic signed [PROD_BITS-1:0] prod_rr[RADIX][RADIX];
-  logic signed [PROD_BITS-1:0] prod_ii[RADIX][RADIX];
-  logic signed [PROD_BITS-1:0] prod_ri[RADIX][RADIX];
-  logic signed [PROD_BITS-1:0] prod_ir[RADIX][RADIX];
-
-  logic signed [PROD_BITS-1:0] full_re[RADIX][RADIX];
-  logic signed [PROD_BITS-1:0] full_im[RADIX][RADIX];
 
   logic signed [B_BITS-1:0] b_re[RADIX][RADIX];
   logic signed [B_BITS-1:0] b_im[RADIX][RADIX];
@@ -134,48 +140,87 @@ module tbx_fft16 #(
       localparam int unsigned K = b * s;
 
       if (K % RADIX != 0) begin : g_multiply
-        localparam logic signed [PROD_BITS-1:0] TR = PROD_BITS'(TWIDDLE_RE[K]);
-        localparam logic signed [PROD_BITS-1:0] TI = PROD_BITS'(TWIDDLE_IM[K]);
+        localparam logic signed [TWIDDLE_BITS-1:0] TR = TWIDDLE_RE[K];
+        localparam logic signed [TWIDDLE_BITS-1:0] TI = TWIDDLE_IM[K];
 
-        // Multiply by T[b s]
+        logic signed [         SPLIT_BITS:0] low_re;
+        logic signed [         SPLIT_BITS:0] low_im;
+        logic signed [A_BITS-SPLIT_BITS-1:0] high_re;
+        logic signed [A_BITS-SPLIT_BITS-1:0] high_im;
+        logic signed [    LOW_PROD_BITS-1:0] low_rr;
+        logic signed [    LOW_PROD_BITS-1:0] low_ii;
+        logic signed [    LOW_PROD_BITS-1:0] low_ri;
+        logic signed [    LOW_PROD_BITS-1:0] low_ir;
+        logic signed [   HIGH_PROD_BITS-1:0] high_rr;
+        logic signed [   HIGH_PROD_BITS-1:0] high_ii;
+        logic signed [   HIGH_PROD_BITS-1:0] high_ri;
+        logic signed [   HIGH_PROD_BITS-1:0] high_ir;
+        logic signed [    LOW_FULL_BITS-1:0] low_full_re;
+        logic signed [    LOW_FULL_BITS-1:0] low_full_im;
+        logic signed [   HIGH_FULL_BITS-1:0] high_full_re;
+        logic signed [   HIGH_FULL_BITS-1:0] high_full_im;
+        logic        [        SPLIT_SHIFT:0] carry_re;
+        logic        [        SPLIT_SHIFT:0] carry_im;
+
+        assign low_re  = {1'b0, a_re[b][s][SPLIT_BITS-1:0]};
+        assign low_im  = {1'b0, a_im[b][s][SPLIT_BITS-1:0]};
+        assign high_re = a_re[b][s][A_BITS-1:SPLIT_BITS];
+        assign high_im = a_im[b][s][A_BITS-1:SPLIT_BITS];
+
+        // Multiply both parts of A by T[b s]
         always_ff @(posedge clk) begin
-          prod_rr[b][s] <= PROD_BITS'(a_re[b][s]) * TR;
-          prod_ii[b][s] <= PROD_BITS'(a_im[b][s]) * TI;
-          prod_ri[b][s] <= PROD_BITS'(a_re[b][s]) * TI;
-          prod_ir[b][s] <= PROD_BITS'(a_im[b][s]) * TR;
+          low_rr  <= LOW_PROD_BITS'(low_re) * LOW_PROD_BITS'(TR);
+          low_ii  <= LOW_PROD_BITS'(low_im) * LOW_PROD_BITS'(TI);
+          low_ri  <= LOW_PROD_BITS'(low_re) * LOW_PROD_BITS'(TI);
+          low_ir  <= LOW_PROD_BITS'(low_im) * LOW_PROD_BITS'(TR);
+          high_rr <= HIGH_PROD_BITS'(high_re) * HIGH_PROD_BITS'(TR);
+          high_ii <= HIGH_PROD_BITS'(high_im) * HIGH_PROD_BITS'(TI);
+          high_ri <= HIGH_PROD_BITS'(high_re) * HIGH_PROD_BITS'(TI);
+          high_ir <= HIGH_PROD_BITS'(high_im) * HIGH_PROD_BITS'(TR);
         end
 
-        // Combine partial products
+        // Combine partial products of each part, with the rounding constant in the low one
         always_ff @(posedge clk) begin
-          full_re[b][s] <= prod_rr[b][s] - prod_ii[b][s];
-          full_im[b][s] <= prod_ri[b][s] + prod_ir[b][s];
+          low_full_re  <= LOW_FULL_BITS'(low_rr) - LOW_FULL_BITS'(low_ii) + TWIDDLE_HALF;
+          low_full_im  <= LOW_FULL_BITS'(low_ri) + LOW_FULL_BITS'(low_ir) + TWIDDLE_HALF;
+          high_full_re <= HIGH_FULL_BITS'(high_rr) - HIGH_FULL_BITS'(high_ii);
+          high_full_im <= HIGH_FULL_BITS'(high_ri) + HIGH_FULL_BITS'(high_ir);
         end
 
-        // Round off the twiddle fraction
+        // Round off the twiddle fraction. Only bits SPLIT_BITS and up of the low part
+        // meet the high part below the cut, and they give a carry of 0 or 1.
+        assign carry_re = (SPLIT_SHIFT + 1)'(high_full_re[SPLIT_SHIFT-1:0])
+            + (SPLIT_SHIFT + 1)'(low_full_re[TWIDDLE_FRAC-1:SPLIT_BITS]);
+        assign carry_im = (SPLIT_SHIFT + 1)'(high_full_im[SPLIT_SHIFT-1:0])
+            + (SPLIT_SHIFT + 1)'(low_full_im[TWIDDLE_FRAC-1:SPLIT_BITS]);
+
         always_ff @(posedge clk) begin
-          b_re[b][s] <= B_BITS'((full_re[b][s] + TWIDDLE_HALF) >>> TWIDDLE_FRAC);
-          b_im[b][s] <= B_BITS'((full_im[b][s] + TWIDDLE_HALF) >>> TWIDDLE_FRAC);
+          b_re[b][s] <= B_BITS'(high_full_re >>> SPLIT_SHIFT) + B_BITS'(low_full_re >>> TWIDDLE_FRAC)
+              + B_BITS'(carry_re[SPLIT_SHIFT]);
+          b_im[b][s] <= B_BITS'(high_full_im >>> SPLIT_SHIFT) + B_BITS'(low_full_im >>> TWIDDLE_FRAC)
+              + B_BITS'(carry_im[SPLIT_SHIFT]);
         end
       end else begin : g_rotate
+        logic signed [A_BITS-1:0] delay_re[2];
+        logic signed [A_BITS-1:0] delay_im[2];
+
         // Delay to match the multiplier, then rotate by a power of j
         always_ff @(posedge clk) begin
-          prod_rr[b][s] <= PROD_BITS'(a_re[b][s]);
-          prod_ii[b][s] <= PROD_BITS'(a_im[b][s]);
-          prod_ri[b][s] <= '0;
-          prod_ir[b][s] <= '0;
-          full_re[b][s] <= prod_rr[b][s];
-          full_im[b][s] <= prod_ii[b][s];
+          delay_re[0] <= a_re[b][s];
+          delay_im[0] <= a_im[b][s];
+          delay_re[1] <= delay_re[0];
+          delay_im[1] <= delay_im[0];
         end
 
         if (K == 0) begin : g_one
           always_ff @(posedge clk) begin
-            b_re[b][s] <= B_BITS'(full_re[b][s]);
-            b_im[b][s] <= B_BITS'(full_im[b][s]);
+            b_re[b][s] <= B_BITS'(delay_re[1]);
+            b_im[b][s] <= B_BITS'(delay_im[1]);
           end
         end else begin : g_plus_j
           always_ff @(posedge clk) begin
-            b_re[b][s] <= -B_BITS'(full_im[b][s]);
-            b_im[b][s] <= B_BITS'(full_re[b][s]);
+            b_re[b][s] <= -B_BITS'(delay_im[1]);
+            b_im[b][s] <= B_BITS'(delay_re[1]);
           end
         end
       end
@@ -230,8 +275,35 @@ module tbx_fft16 #(
       (in_valid && in_known) |-> ##FFT_LATENCY out_known)
   else $error("tbx_fft16: unknown output from a known input");
 
+  // Follow counter loads to the input
+  // A load that shortens a channel sample can give two input cycles in a row, and in_valid shows
+  // them TICK_DELAY cycles later. Bit k of load_q turns off the check that starts k cycles after
+  // the load, because disable iff sees the values that follow the clock edge.
+  localparam int unsigned TIME_BITS = tbx_pkg::TIME_BITS;
+  localparam int unsigned STEP = tbx_pkg::SAMPLES_PER_CYCLE;
+
+  logic [ TIME_BITS-1:0] count_before;
+  logic [TICK_DELAY-1:0] load_q;
+  logic [  TICK_DELAY:0] load_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_before <= '0 - TIME_BITS'(STEP);
+      load_q       <= '0;
+    end else begin
+      count_before <= tick.count;
+      load_q       <= TICK_DELAY'({load_q, tick.count != count_before + TIME_BITS'(STEP)});
+    end
+  end
+
+  // Also skip on the neighbouring bit, because simulators differ in whether disable iff sees
+  // the values before or after the clock edge.
+  assign load_seen = {load_q, tick.count != count_before + TIME_BITS'(STEP)};
+
   a_in_valid_spacing :
-  assert property (@(posedge clk) disable iff (checks_off) in_valid |=> !in_valid)
+  assert property (@(posedge clk) disable iff (checks_off || load_seen[TICK_DELAY]
+      || load_seen[TICK_DELAY-1])
+      in_valid |=> !in_valid)
   else $error("tbx_fft16: valid on consecutive cycles");
 
   if (OUT_BITS < F_BITS) begin : g_width_check

@@ -7,6 +7,7 @@ module tbx_synth
   import tbx_pkg::DECIMATION;
   import tbx_pkg::SAMPLE_BITS;
   import tbx_pkg::SAMPLES_PER_CYCLE;
+  import tbx_pkg::TIME_BITS;
   import tbx_pkg::tick_t;
   import tbx_pkg::conv_word_t;
   import tbx_pkg::csum_out_t;
@@ -56,9 +57,87 @@ module tbx_synth
   localparam int unsigned ACC_BITS = $clog2((phase_gain() << (SAMPLE_BITS - 1)) + 1) + 1;
   localparam int unsigned ROUNDED_BITS = ACC_BITS - Y_FRAC;
 
-  localparam logic signed [ACC_BITS-1:0] Y_HALF = ACC_BITS'(1 << (Y_FRAC - 1));
+  localparam int unsigned LOW_BITS = Y_FRAC + 2;
+  localparam int unsigned CARRY_BITS = 3;
+  localparam int unsigned ROUND_CARRY_BITS = 2;
+  localparam logic [LOW_BITS-1:0] Y_HALF = LOW_BITS'(1 << (Y_FRAC - 1));
+  localparam int unsigned TAP_SPLIT = 8;
+  localparam int unsigned HIGH_PP_BITS = SAMPLE_BITS - TAP_SPLIT + SAMPLE_BITS;
+  localparam int unsigned LOW_PP_BITS = TAP_SPLIT + 1 + SAMPLE_BITS;
+  localparam int unsigned PP_SHIFT = Y_FRAC - TAP_SPLIT;
   localparam logic signed [ROUNDED_BITS-1:0] Y_MAX = ROUNDED_BITS'((1 << (SAMPLE_BITS - 1)) - 1);
   localparam logic signed [ROUNDED_BITS-1:0] Y_MIN = -ROUNDED_BITS'(1 << (SAMPLE_BITS - 1));
+
+  typedef logic signed [ROUNDED_BITS-1:0] high_t;
+  typedef logic [Y_FRAC-1:0] frac_t;
+  typedef logic [LOW_BITS-1:0] low_t;
+  typedef logic signed [SAMPLE_BITS-1:0] sample_t;
+
+  // A tap's product, kept as the partial products of the high and the low byte of
+  // the tap: high * 2^TAP_SPLIT + low
+  typedef struct packed {
+    logic signed [HIGH_PP_BITS-1:0] high;
+    logic signed [LOW_PP_BITS-1:0]  low;
+  } pprod_t;
+
+  // A sum kept as high * 2^Y_FRAC + low, where the top bits of low are carries that
+  // the next level moves into its high half. Every add is then at most 17 bits.
+  typedef struct packed {
+    high_t high;
+    low_t  low;
+  } part_t;
+
+  function automatic pprod_t multiply(input sample_t tap, input sample_t coeff);
+    logic signed [SAMPLE_BITS-TAP_SPLIT-1:0] tap_high;
+    logic signed [              TAP_SPLIT:0] tap_low;
+    pprod_t                                  product;
+    tap_high     = tap[SAMPLE_BITS-1:TAP_SPLIT];
+    tap_low      = {1'b0, tap[TAP_SPLIT-1:0]};
+    product.high = HIGH_PP_BITS'(tap_high) * HIGH_PP_BITS'(coeff);
+    product.low  = LOW_PP_BITS'(tap_low) * LOW_PP_BITS'(coeff);
+    return product;
+  endfunction
+
+  // Each of the four terms below the cut is under 2^Y_FRAC, so their sum fits low_t
+  function automatic part_t add_products(input pprod_t a, input pprod_t b);
+    frac_t a_high_cut;
+    frac_t b_high_cut;
+    part_t sum;
+    a_high_cut = {a.high[PP_SHIFT-1:0], TAP_SPLIT'(0)};
+    b_high_cut = {b.high[PP_SHIFT-1:0], TAP_SPLIT'(0)};
+    sum.high = high_t'(a.high >>> PP_SHIFT) + high_t'(b.high >>> PP_SHIFT)
+        + high_t'(a.low >>> Y_FRAC) + high_t'(b.low >>> Y_FRAC);
+    sum.low = low_t'(a_high_cut) + low_t'(b_high_cut) + low_t'(frac_t'(a.low))
+        + low_t'(frac_t'(b.low));
+    return sum;
+  endfunction
+
+  function automatic part_t add_parts(input part_t a, input part_t b);
+    logic  [CARRY_BITS-1:0] carries;
+    part_t                  sum;
+    carries  = CARRY_BITS'(a.low[LOW_BITS-1:Y_FRAC]) + CARRY_BITS'(b.low[LOW_BITS-1:Y_FRAC]);
+    sum.high = a.high + b.high + high_t'(carries);
+    sum.low  = low_t'(frac_t'(a.low)) + low_t'(frac_t'(b.low));
+    return sum;
+  endfunction
+
+  // Rounding carries 0, 1 or 2 into the high half. The three high sums are formed
+  // beside the low add and the carry picks one, so that the two adds do not chain.
+  function automatic high_t round_part(input part_t total);
+    logic  [ROUND_CARRY_BITS-1:0] carry;
+    high_t                        high_plus_0;
+    high_t                        high_plus_1;
+    high_t                        high_plus_2;
+    carry       = ROUND_CARRY_BITS'((total.low + Y_HALF) >> Y_FRAC);
+    high_plus_0 = total.high;
+    high_plus_1 = total.high + high_t'(1);
+    high_plus_2 = total.high + high_t'(2);
+    case (carry)
+      2'd0: return high_plus_0;
+      2'd1: return high_plus_1;
+      default: return high_plus_2;
+    endcase
+  endfunction
 
   // The datapath is not reset, so the DAC word and the clip flags are held at rest for the
   // first 64 channel samples, by when the pipeline holds only the zeros of idle lanes.
@@ -84,16 +163,16 @@ module tbx_synth
   logic signed [SAMPLE_BITS-1:0] history_im[TAPS][CHANNELS];
   logic v_clip;
 
-  logic signed [ACC_BITS-1:0] product_re[LANES][TAPS];
-  logic signed [ACC_BITS-1:0] product_im[LANES][TAPS];
-  logic signed [ACC_BITS-1:0] level1_re[LANES][TAPS/2];
-  logic signed [ACC_BITS-1:0] level1_im[LANES][TAPS/2];
-  logic signed [ACC_BITS-1:0] level2_re[LANES][TAPS/4];
-  logic signed [ACC_BITS-1:0] level2_im[LANES][TAPS/4];
-  logic signed [ACC_BITS-1:0] level3_re[LANES][TAPS/8];
-  logic signed [ACC_BITS-1:0] level3_im[LANES][TAPS/8];
-  logic signed [ACC_BITS-1:0] total_re[LANES];
-  logic signed [ACC_BITS-1:0] total_im[LANES];
+  pprod_t product_re[LANES][TAPS];
+  pprod_t product_im[LANES][TAPS];
+  part_t level1_re[LANES][TAPS/2];
+  part_t level1_im[LANES][TAPS/2];
+  part_t level2_re[LANES][TAPS/4];
+  part_t level2_im[LANES][TAPS/4];
+  part_t level3_re[LANES][TAPS/8];
+  part_t level3_im[LANES][TAPS/8];
+  part_t total_re[LANES];
+  part_t total_im[LANES];
   logic signed [ROUNDED_BITS-1:0] rounded_re[LANES];
   logic signed [ROUNDED_BITS-1:0] rounded_im[LANES];
   logic [LANES-1:0] sample_clip;
@@ -138,12 +217,14 @@ module tbx_synth
   end
 
   tbx_fft16 #(
-      .CFG     (CFG),
-      .IN_BITS (FFT_IN_BITS),
-      .OUT_BITS(FFT_OUT_BITS)
+      .CFG       (CFG),
+      .IN_BITS   (FFT_IN_BITS),
+      .OUT_BITS  (FFT_OUT_BITS),
+      .TICK_DELAY(1)
   ) u_fft16 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .tick     (tick),
       .in_valid (fft_in_valid),
       .in_re    (rotated_re),
       .in_im    (rotated_im),
@@ -200,33 +281,33 @@ module tbx_synth
       assign tap_im = tick.cs_first ? history_im[i][POINT+LANES] : history_im[i][POINT];
 
       always_ff @(posedge clk) begin
-        product_re[q][i] <= ACC_BITS'(coeff * tap_re);
-        product_im[q][i] <= ACC_BITS'(coeff * tap_im);
+        product_re[q][i] <= multiply(tap_re, coeff);
+        product_im[q][i] <= multiply(tap_im, coeff);
       end
     end
 
     // Add the sixteen taps in pairs
     always_ff @(posedge clk) begin
       for (int j = 0; j < TAPS / 2; j++) begin
-        level1_re[q][j] <= product_re[q][2*j] + product_re[q][2*j+1];
-        level1_im[q][j] <= product_im[q][2*j] + product_im[q][2*j+1];
+        level1_re[q][j] <= add_products(product_re[q][2*j], product_re[q][2*j+1]);
+        level1_im[q][j] <= add_products(product_im[q][2*j], product_im[q][2*j+1]);
       end
       for (int j = 0; j < TAPS / 4; j++) begin
-        level2_re[q][j] <= level1_re[q][2*j] + level1_re[q][2*j+1];
-        level2_im[q][j] <= level1_im[q][2*j] + level1_im[q][2*j+1];
+        level2_re[q][j] <= add_parts(level1_re[q][2*j], level1_re[q][2*j+1]);
+        level2_im[q][j] <= add_parts(level1_im[q][2*j], level1_im[q][2*j+1]);
       end
       for (int j = 0; j < TAPS / 8; j++) begin
-        level3_re[q][j] <= level2_re[q][2*j] + level2_re[q][2*j+1];
-        level3_im[q][j] <= level2_im[q][2*j] + level2_im[q][2*j+1];
+        level3_re[q][j] <= add_parts(level2_re[q][2*j], level2_re[q][2*j+1]);
+        level3_im[q][j] <= add_parts(level2_im[q][2*j], level2_im[q][2*j+1]);
       end
-      total_re[q] <= level3_re[q][0] + level3_re[q][1];
-      total_im[q] <= level3_im[q][0] + level3_im[q][1];
+      total_re[q] <= add_parts(level3_re[q][0], level3_re[q][1]);
+      total_im[q] <= add_parts(level3_im[q][0], level3_im[q][1]);
     end
 
     // Round off the coefficient fraction
     always_ff @(posedge clk) begin
-      rounded_re[q] <= ROUNDED_BITS'((total_re[q] + Y_HALF) >>> Y_FRAC);
-      rounded_im[q] <= ROUNDED_BITS'((total_im[q] + Y_HALF) >>> Y_FRAC);
+      rounded_re[q] <= round_part(total_re[q]);
+      rounded_im[q] <= round_part(total_im[q]);
     end
 
     assign sample_clip[q] = (rounded_re[q] > Y_MAX) || (rounded_re[q] < Y_MIN) ||
@@ -302,8 +383,36 @@ module tbx_synth
   logic checks_off;
   assign checks_off = !rst_n;
 
+  // Follow counter loads down the transform
+  // fft_out_valid follows tick.cs_first by VALID_DELAY cycles, so after a load that moves the
+  // channel-sample phase it keeps the old phase for VALID_DELAY cycles. Bit k of load_q turns off
+  // the check of the cycle k cycles after the load, because disable iff sees the values that
+  // follow the clock edge.
+  localparam int unsigned VALID_DELAY = 8;
+
+  logic [  TIME_BITS-1:0] count_before;
+  logic [VALID_DELAY-1:0] load_q;
+  logic                   load_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_before <= '0 - TIME_BITS'(SAMPLES_PER_CYCLE);
+      load_q       <= '0;
+    end else begin
+      count_before <= tick.count;
+      load_q <= {
+        load_q[VALID_DELAY-2:0], tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)
+      };
+    end
+  end
+
+  // Also skip on the load cycle itself, because simulators differ in whether disable iff sees
+  // the values before or after the clock edge.
+  assign load_now = tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE);
+
   a_history_phase :
-  assert property (@(posedge clk) disable iff (checks_off) fft_out_valid |-> tick.cs_first)
+  assert property (@(posedge clk) disable iff (checks_off || load_now || load_q != '0)
+      fft_out_valid |-> tick.cs_first)
   else $error("tbx_synth: transform output off the channel-sample phase");
 
   a_input_steady :

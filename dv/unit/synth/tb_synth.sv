@@ -108,6 +108,7 @@ module tb_synth;
     ) u_fft16 (
         .clk      (clk),
         .rst_n    (rst_n),
+        .tick     (tick),
         .in_valid (in_valid),
         .in_re    (in_re),
         .in_im    (in_im),
