@@ -29,6 +29,7 @@ module tbx_refdelay
   logic      [ADDR_BITS-1:0] span;
   logic      [ADDR_BITS-1:0] ram_addr;
   logic                      ram_write;
+  logic                      ram_read_q;
   logic      [    WIDTH-1:0] ram_rdata;
   logic      [FILL_BITS-1:0] fill;
   logic                      filled;
@@ -50,11 +51,13 @@ module tbx_refdelay
   // channel sample.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_write <= 1'b0;
-      ram_addr  <= '0;
+      ram_write  <= 1'b0;
+      ram_addr   <= '0;
+      ram_read_q <= 1'b0;
     end else begin
-      ram_write <= cs_first;
-      ram_addr  <= cs_first ? pointer : pointer_next - span;
+      ram_write  <= cs_first;
+      ram_addr   <= cs_first ? pointer : pointer_next - span;
+      ram_read_q <= !ram_write;
     end
   end
 
@@ -72,23 +75,28 @@ module tbx_refdelay
 
   assign rdata = rsp_t'(ram_rdata);
 
-  // Count writes since reset or the last delay write
+  // Count entries written since reset or the last delay write
+  // The pointer steps are counted, not the writes, because a counter load that shortens a channel
+  // sample writes one entry twice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fill <= '0;
     else if (delay_wr) fill <= '0;
-    else if (ram_write && (fill != '1)) fill <= fill + 1'b1;
+    else if (!cs_first && (fill != '1)) fill <= fill + 1'b1;
   end
 
   assign filled = (fill >= FILL_BITS'(span)) && !delay_wr;
 
-  // Register the output
+  // Register the output in the cycle after a read
+  // That is the second cycle of a channel sample, but a counter load that shortens one writes in two
+  // cycles in a row. The macro output after a write is undefined, so the word read before the load
+  // is kept until the next read.
   always_ff @(posedge clk) begin
-    if (!cs_first) data_q <= rdata;
+    if (ram_read_q) data_q <= rdata;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sideband_q <= '0;
-    else if (!cs_first) sideband_q <= filled ? rdata.sideband : '0;
+    else if (ram_read_q) sideband_q <= filled ? rdata.sideband : '0;
   end
 
   always_comb begin

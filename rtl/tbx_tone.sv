@@ -143,6 +143,7 @@ module tbx_tone
       ) u_lane (
           .clk      (clk),
           .rst_n    (rst_n),
+          .tick     (tick),
           .first    (first_q),
           .win_start(start_q),
           .land     (land_q),

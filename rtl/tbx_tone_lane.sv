@@ -10,6 +10,10 @@ module tbx_tone_lane
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
+    // The time base only lets the checks skip a counter load
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tick_t                       tick,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        first,
     input  logic                        win_start,
     input  logic                        land,
@@ -182,10 +186,38 @@ module tbx_tone_lane
   end
 
 `ifndef SYNTHESIS
+  // Follow counter loads to the lane
+  // A load that shortens a channel sample gives two first cycles in a row, and first_q shows them
+  // FIRST_DELAY cycles later. Bit k of load_q turns off the check that starts k cycles after the
+  // load, because disable iff sees the values that follow the clock edge.
+  localparam int unsigned FIRST_DELAY = 3;
+
+  logic [  TIME_BITS-1:0] count_before;
+  logic [FIRST_DELAY-1:0] load_q;
+  logic [  FIRST_DELAY:0] load_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_before <= '0 - TIME_BITS'(SAMPLES_PER_CYCLE);
+      load_q       <= '0;
+    end else begin
+      count_before <= tick.count;
+      load_q <= {
+        load_q[FIRST_DELAY-2:0], tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)
+      };
+    end
+  end
+
+  // Also skip on the neighbouring bit, because simulators differ in whether disable iff sees
+  // the values before or after the clock edge.
+  assign load_seen = {load_q, tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)};
+
   // verilator lint_off SYNCASYNCNET
   // The assertions sample the asynchronous reset on purpose to stay quiet during reset.
   a_first_toggles :
-  assert property (@(posedge clk) disable iff (!rst_n) first_q |=> !first_q)
+  assert property (@(posedge clk) disable iff (!rst_n || load_seen[FIRST_DELAY]
+      || load_seen[FIRST_DELAY-1])
+      first_q |=> !first_q)
   else $error("lane %0d saw two first cycles in a row", LANE);
 
   a_iq_known :
