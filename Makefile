@@ -27,10 +27,10 @@ TOP_CASES := $(filter-out $(PRODUCT_CASES),$(CASES))
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --quiet-stats
 SLANG := slang --quiet
 
-.PHONY: help lint test elab model-test noise-floor mutants clean
+.PHONY: help lint test test-random elab model-test noise-floor glitch-target mutants clean pps-two-chips
 
 help:
-	@echo "targets: lint test elab coverage formal mutants model-test noise-floor unit-<name> case-<name> product-case-<name>"
+	@echo "targets: lint test elab coverage formal mutants model-test noise-floor glitch-target unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
 	@echo "release: synth pnr equivalence gate-sim"
 
 # Lint both shipped builds
@@ -63,8 +63,9 @@ elab-small:
 
 # Self-checking tests
 test:
-	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt model-test $(addprefix unit-,$(UNITS)) \
-	  $(addprefix case-,$(TOP_CASES)) $(addprefix product-case-,$(filter-out noise_floor,$(PRODUCT_CASES))) noise-floor
+	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt --logs $(BUILD)/logs model-test $(addprefix unit-,$(UNITS)) \
+	  $(addprefix case-,$(TOP_CASES)) pps-two-chips $(addprefix product-case-,$(filter-out noise_floor,$(PRODUCT_CASES))) noise-floor \
+	  glitch-target $(RANDOM_RUNS)
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
@@ -79,6 +80,38 @@ case-%:
 	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json --out $(BUILD)/cases/$*
 	$(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(BUILD)/cases/$*
 
+# Top-level cases from a random two-state start of the whole block, two seeds each
+# The list takes one case for every input select, converter feature, start, stop, reset and stall
+# path rather than every case, to keep CI within its time.
+RANDOM_CASES ?= loopback_basic adc_converter_loop channel_gain_adc sum_injection_events reset_mid_traffic \
+	first_cycle_access start_stop restart_offsets long_stall_drops clip_in_phase frontend_freeze_readback \
+	landing_swap_n_adc output_latency
+RANDOM_SEEDS ?= 1 2
+RANDOM_RUNS = $(foreach seed,$(RANDOM_SEEDS),$(addsuffix .$(seed),$(addprefix case-random-,$(RANDOM_CASES))))
+
+test-random:
+	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt --logs $(BUILD)/logs $(RANDOM_RUNS)
+
+# Run case-random-<name>.<seed>, or case-random-<name> with SEED
+case-random-%: SEED = $(or $(patsubst .%,%,$(suffix $*)),1)
+case-random-%:
+	@mkdir -p $(BUILD)/random/seed$(SEED)/$(basename $*)
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(basename $*).json --out $(BUILD)/random/seed$(SEED)/$(basename $*)
+	$(SIM_RUN) $(SIM_RANDOM_STATE) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top \
+	  +case=$(BUILD)/random/seed$(SEED)/$(basename $*)
+
+# Two chips on one PPS, resets released 1, 2 and 3 cycles apart
+TWO_CHIPS_F := dv/tb/two_chips.f
+
+pps-two-chips:
+	@mkdir -p $(BUILD)/two_chips
+	$(PYTHON) dv/model/gen_two_chips.py dv/tests/cases/pps_two_chips.json --out $(BUILD)/two_chips
+	status=0; for skew in 1 2 3; do \
+	  $(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TWO_CHIPS_F) --top tb_two_chips +case_a=$(BUILD)/two_chips/skew_0 \
+	    +case_b=$(BUILD)/two_chips/skew_$$skew +skew=$$skew +cycles=$$(wc -l < $(BUILD)/two_chips/skew_0/ready.txt) \
+	    || { echo "pps-two-chips: skew $$skew failed"; status=1; }; \
+	done; exit $$status
+
 # Compile checks: both builds of the design, then the testbench
 build-design:
 	$(SLANG) -f $(RTL_F) $(MACRO_MODELS) --top tbx_top
@@ -88,6 +121,19 @@ build-unit-%: build-design
 	$(SIM_LINT) -f dv/unit/$*/files.f --top tb_$*
 
 build-case-%: build-design
+	$(SIM_LINT) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top
+
+# Every 64-tone case of a feature, for a mutant row that needs several cases
+CASE_GROUPS := monitor pps sweep settings
+
+define case_group
+cases-$(1): $(addprefix case-,$(filter $(1)_%,$(TOP_CASES)))
+	@echo "cases-$(1): $$(words $$^) cases passed"
+endef
+
+$(foreach group,$(CASE_GROUPS),$(eval $(call case_group,$(group))))
+
+build-cases-%: build-design
 	$(SIM_LINT) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top
 
 # One-line RTL faults against their tests
@@ -102,6 +148,14 @@ product-case-%:
 # Noise floor at 1,024 tones, scored against the float64 chain
 noise-floor: product-case-noise_floor
 	$(PYTHON) dv/model/noise_floor.py --case dv/tests/cases/noise_floor.json --frames $(BUILD)/cases/noise_floor/received.txt
+
+# Glitch monitor target through the monitor unit, scored from the simulator's flags
+glitch-target:
+	@mkdir -p $(BUILD)/glitch_target
+	@rm -f $(BUILD)/glitch_target/received.txt
+	$(PYTHON) dv/unit/qmon/gen_vectors.py --glitch-target --out $(BUILD)/glitch_target
+	$(SIM_RUN) -f dv/unit/qmon/files.f --top tb_qmon +vectors=$(BUILD)/glitch_target
+	$(PYTHON) dv/unit/qmon/score_glitches.py $(BUILD)/glitch_target
 
 clean:
 	rm -rf $(BUILD)

@@ -5,8 +5,12 @@ COV_THREADS ?= 4
 COV_JOBS ?= 4
 COV_MINIMUM ?= 90
 COV_VERILATOR = verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
-	-j $(COV_THREADS) --build-jobs $(COV_THREADS)
+	--x-initial unique -j $(COV_THREADS) --build-jobs $(COV_THREADS)
 COV_ENV := PYTHONDONTWRITEBYTECODE=1 OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1
+
+# Start every variable from a random value on a fixed seed, not from zero
+COV_SEED ?= 1
+COV_RANDOM = +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
 
 # Cases for a 1,024-tone build cannot run on the 64-tone testbench
 COV_WIDE = $(basename $(notdir $(shell grep -lE '"tones": *1024\b' dv/tests/cases/*.json)))
@@ -74,9 +78,9 @@ cov-build-unit-%:
 
 cov-case-%:
 	$(call cov_run,case-$*,$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json --out $(COV_DIR)/cases/$*,\
-	  $(COV_DIR)/obj/top/Vtb_top +case=$(COV_DIR)/cases/$*)
+	  $(COV_DIR)/obj/top/Vtb_top $(COV_RANDOM) +case=$(COV_DIR)/cases/$*)
 
 cov-unit-%:
 	$(call cov_run,unit-$*,mkdir -p $(COV_DIR)/unit/$* && \
 	  { [ ! -f dv/unit/$*/gen_vectors.py ] || $(PYTHON) dv/unit/$*/gen_vectors.py --out $(COV_DIR)/unit/$*; },\
-	  $(COV_DIR)/obj/unit-$*/Vtb_$* +vectors=$(COV_DIR)/unit/$*)
+	  $(COV_DIR)/obj/unit-$*/Vtb_$* $(COV_RANDOM) +vectors=$(COV_DIR)/unit/$*)

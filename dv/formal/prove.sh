@@ -10,6 +10,8 @@ limit=${FORMAL_LIMIT:-240}
 proofs=(
   "tbx_desc_fifo"
   "tbx_time"
+  "tbx_pps prove"
+  "tbx_pps reach"
   "tbx_regs handshake"
   "tbx_regs rejected"
   "tbx_regs wait"
@@ -21,16 +23,18 @@ proofs=(
 )
 
 mkdir -p "$build"
-passed=0
-failed=0
-failures=()
+jobs_max=${FORMAL_JOBS:-$(( $(nproc) / 2 ))}
+[ "$jobs_max" -ge 1 ] || jobs_max=1
 begin=$(date +%s)
 
-for proof in "${proofs[@]}"; do
-  read -r unit task <<< "$proof"
+# Run one proof and leave its verdict beside its log
+prove_one() {
+  local unit task name log start rc seconds verdict
+  read -r unit task <<< "$1"
   name=$unit${task:+_$task}
   log=$build/$name.log
   start=$(date +%s)
+  rm -f "$build/$name.verdict"
   echo "formal: $name running"
 
   # Give each proof its own time limit, because an unfinished proof is a failure
@@ -39,19 +43,43 @@ for proof in "${proofs[@]}"; do
 
   seconds=$(( $(date +%s) - start ))
   if [ $rc -eq 0 ] && grep -q "DONE (PASS" "$log"; then
-    passed=$((passed + 1))
+    echo "PASS" > "$build/$name.verdict"
     echo "formal: $name PASS in ${seconds} s"
   else
-    failed=$((failed + 1))
     if [ $rc -eq 124 ]; then
       verdict="TIMEOUT (limit ${limit} s)"
     else
       verdict=$(grep -ao "DONE ([A-Z]*" "$log" | tail -n 1 | sed 's/DONE (//')
       verdict=${verdict:-ERROR}
     fi
-    failures+=("$name")
+    echo "$verdict" > "$build/$name.verdict"
     echo "formal: $name $verdict in ${seconds} s, see $log"
     grep -a "failed assertion" "$log" | sed 's/^/formal:   /'
+  fi
+}
+
+# Run the proofs side by side
+echo "formal: ${#proofs[@]} proofs, $jobs_max at a time"
+for proof in "${proofs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+  prove_one "$proof" &
+done
+wait
+
+# Count the verdicts, a missing one as a failure
+passed=0
+failed=0
+failures=()
+for proof in "${proofs[@]}"; do
+  read -r unit task <<< "$proof"
+  name=$unit${task:+_$task}
+  if [ "$(cat "$build/$name.verdict" 2>/dev/null)" = "PASS" ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    failures+=("$name")
   fi
 done
 

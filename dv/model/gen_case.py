@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Stimulus and expected files for one case
 import argparse
+import copy
 import os
 import sys
 import time
@@ -11,11 +12,14 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tbx_model import BlockModel, joint_period  # noqa: E402
 from tbx_model.case import load_case  # noqa: E402
+from tbx_model.channel_gain import CENTRE, measured_gains  # noqa: E402
 from tbx_model.control import NAMES, REGISTERS, Access  # noqa: E402
 from tbx_model.noise import ready_pattern  # noqa: E402
 
 FINAL_COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "ABORTS", "SATURATIONS")
 FINAL_READ_SPACING = 4
+GAIN_TOLERANCE = 0.05
+GAIN_SEPARATION = 0.1
 
 
 class CaseError(Exception):
@@ -46,6 +50,29 @@ def check_expectations(accesses):
                                 f"0x{access.read_data:08X} under mask 0x{access.mask:08X}")
     if problems:
         raise CaseError("case disagrees with the model:\n  " + "\n  ".join(problems))
+
+
+# Measure the channel gains against a plain delay
+def check_channel_gains(case, accesses, ready, model, say):
+    converter = case["converter"]
+    plain = {key: value for key, value in converter.items() if key not in ("taps", "channel_gains")}
+    plain["delay"] = converter["delay"] + CENTRE
+    reference = BlockModel(case["tones"], case["cycles"], accesses, plain, ready=ready, seed=case["seed"],
+                           progress=None).run()
+    measured, windows = measured_gains(model.completed, reference.completed, case["tones"])
+    nominal = np.array([complex(float(re), float(im)) for re, im in converter["channel_gains"]])
+    error = np.abs(measured - nominal)
+    say(f"  channel gains over {windows} clean windows, measured against a plain delay of {plain['delay']} samples:")
+    for channel in range(len(nominal)):
+        say(f"    channel {channel:2d}: set {nominal[channel]:.3f}, measured {measured[channel]:.3f}, "
+            f"error {error[channel]:.4f}")
+    distance = np.abs(measured[:, None] - measured[None, :]) + np.eye(len(measured)) * 1e9
+    say(f"  channel gains: worst error {error.max():.4f}, closest pair {distance.min():.3f} apart")
+    if error.max() > GAIN_TOLERANCE:
+        raise CaseError(f"channel gain of channel {int(error.argmax())} is off by {error.max():.4f}, "
+                        f"more than {GAIN_TOLERANCE}")
+    if distance.min() < GAIN_SEPARATION:
+        raise CaseError(f"two channels have gains only {distance.min():.3f} apart, less than {GAIN_SEPARATION}")
 
 
 def write_noise(path, noise, cycles):
@@ -87,10 +114,13 @@ def generate(case_path, out_dir, quiet=False):
             raise CaseError(f"{describe(after)} starts before {describe(before)} has finished")
 
     ready = ready_pattern(cycles, case["ready"], case["seed"])
+    reference_accesses = copy.deepcopy(accesses)
     model = BlockModel(tones, cycles, accesses, case["converter"], ready=ready, seed=case["seed"],
-                       progress=lambda text: say("  " + text))
+                       progress=lambda text: say("  " + text), pps=case["pps"])
     model.run()
     check_expectations(model.control.accesses)
+    if "channel_gains" in case["converter"]:
+        check_channel_gains(case, reference_accesses, ready, model, say)
     os.makedirs(out_dir, exist_ok=True)
 
     # Write bus transfers
@@ -105,14 +135,22 @@ def generate(case_path, out_dir, quiet=False):
     converter = case["converter"]
     with open(os.path.join(out_dir, "converter.txt"), "w") as handle:
         handle.write(f"delay {converter['delay']}\ngain_re {converter['gain_re']}\ngain_im {converter['gain_im']}\n")
+        for glitch in model.glitches:
+            handle.write(f"glitch {glitch['sample']} {glitch['length']} {glitch['start_re']} {glitch['start_im']} "
+                         f"{glitch['rotor_re']} {glitch['rotor_im']}\n")
+        for tap_re, tap_im in zip(*converter.get("taps", ((), ()))):
+            handle.write(f"tap {tap_re} {tap_im}\n")
     write_noise(os.path.join(out_dir, "noise.hex"), model.noise, cycles)
     with open(os.path.join(out_dir, "ready.txt"), "w") as handle:
         handle.write("\n".join("1" if value else "0" for value in ready) + "\n")
+    with open(os.path.join(out_dir, "pps.txt"), "w") as handle:
+        for cycle, width in case["pps"]:
+            handle.write(f"{cycle} {width}\n")
     say("  stimulus written")
 
     # Write frames and windows
     sent = [entry for entry in model.completed if entry["output"] == "sent"]
-    maybe = [entry for entry in model.completed if entry["output"] == "uncertain"]
+    maybe = [entry for entry in model.completed if entry["output"] == "uncertain" and not entry.get("unpredictable")]
     with open(os.path.join(out_dir, "expected.txt"), "w") as handle:
         for entry in sent:
             handle.write(f"{entry['window'].sequence} {entry['frame'].hex()}\n")

@@ -141,6 +141,49 @@ module tb_top;
     final_segment = 1'b1;
   end
 
+  // Drive PPS from pps.txt
+  // Each line is <cycle> <width>. The pulses restart with the cycle count
+  // after a reset, and pps is low while the block is in reset.
+  longint pps_first[$];
+  longint pps_width[$];
+  int     pps_position = 0;
+
+  initial begin
+    automatic string dir = case_dir();
+    string line;
+    string words[$];
+    int fd;
+
+    fd = $fopen({dir, "/pps.txt"}, "r");
+    if (fd != 0) begin
+      while ($fgets(line, fd) > 0) begin
+        if (blank_line(line)) continue;
+        split_words(line, words);
+        if (words.size() < 2) $fatal(1, "tb_top: pps.txt line %s", line);
+        if (pps_first.size() > 0 && parse_int(words[0]) < pps_first[$] + pps_width[$])
+          $fatal(1, "tb_top: pps.txt pulse at cycle %s overlaps the one before", words[0]);
+        pps_first.push_back(parse_int(words[0]));
+        pps_width.push_back(parse_int(words[1]));
+      end
+      $fclose(fd);
+    end
+    if (pps_first.size() > 0) $display("tb_top: %0d PPS pulses", pps_first.size());
+  end
+
+  always @(posedge clk) begin
+    int position;
+    if (next_cycle < 0) begin
+      pps <= 1'b0;
+      pps_position <= 0;
+    end else begin
+      position = pps_position;
+      while (position < pps_first.size() && longint'(next_cycle) >= pps_first[position] + pps_width[position])
+        position++;
+      pps <= position < pps_first.size() && longint'(next_cycle) >= pps_first[position];
+      pps_position <= position;
+    end
+  end
+
   // Check the reset state from the first rising edge in reset
   always @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;

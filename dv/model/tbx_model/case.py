@@ -3,7 +3,9 @@ import json
 
 import numpy as np
 
+from .channel_gain import channel_taps
 from .control import REGISTERS, TABLE_BANK_STRIDE, TABLE_BASE, Access, N_RESET
+from .pps import expand_pulses
 
 TABLE_WRITE_SPACING = 8
 DEFAULT_CONVERTER = {"delay": 0, "gain_re": 16384, "gain_im": 16384, "noise_sigma": 0.0,
@@ -32,6 +34,22 @@ def table_writes(cycle, entry, source):
     word0 = (number(entry.get("w", 0)) & 0xFFFF) | ((number(entry.get("o", 0)) & 0xFFFF) << 16)
     word1 = (number(entry.get("a", 0)) & 7) | ((number(entry.get("en", 1)) & 1) << 4)
     return [Access(cycle, True, address, word0, source), Access(cycle + 4, True, address + 4, word1, source)]
+
+
+def table_burst(cycle, spec, source, tones, seed):
+    """Back-to-back writes of random entries, word 0 then word 1 of each tone, spacing cycles apart."""
+    rng = np.random.default_rng(number(spec.get("seed", seed)) + 7919)
+    bank = number(spec["bank"])
+    first = number(spec.get("tone", 0))
+    spacing = number(spec.get("spacing", 2))
+    accesses = []
+    for pair in range(number(spec["count"])):
+        address = table_address(bank, (first + pair) % tones)
+        words = rng.integers(0, 1 << 32, 2)
+        accesses.append(Access(cycle, True, address, int(words[0]), source))
+        accesses.append(Access(cycle + spacing, True, address + 4, int(words[1]), source))
+        cycle += 2 * spacing
+    return accesses
 
 
 # Pick tone offsets
@@ -147,6 +165,8 @@ def prepare_case(case):
     seed = int(case.get("seed", 1))
     converter = dict(DEFAULT_CONVERTER)
     converter.update(case.get("converter", {}))
+    if "channel_gains" in converter:
+        converter["taps"] = channel_taps(converter["channel_gains"])
     ops = case.get("ops", [])
     accesses = []
 
@@ -162,6 +182,8 @@ def prepare_case(case):
         source = dict(op, index=index)
         if "table" in op:
             accesses += table_writes(cycle, op["table"], source)
+        elif "table_burst" in op:
+            accesses += table_burst(cycle, op["table_burst"], source, tones, seed + index)
         elif "table_read" in op:
             entry = op["table_read"]
             address = table_address(number(entry["bank"]), number(entry["tone"]), number(entry.get("word", 0)))
@@ -174,4 +196,4 @@ def prepare_case(case):
             raise ValueError(f"operation {index} has no write, read or table field")
     return {"tones": tones, "cycles": cycles, "seed": seed, "converter": converter, "accesses": accesses,
             "ready": case.get("ready", {"percent": 100}), "description": case.get("description", ""),
-            "counter_reads": case.get("counter_reads", True)}
+            "counter_reads": case.get("counter_reads", True), "pps": expand_pulses(case.get("pps"), seed)}

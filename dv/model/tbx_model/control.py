@@ -3,7 +3,10 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import monitor
 from .period import joint_period
+from .pps import PPS_PAGE, PPS_REGISTERS, Pps
+from .sweep import SWEEP_REGISTERS, Sweep
 
 IDLE, RUNNING, STOPPING = 0, 1, 2
 COMMAND_LEAD = 4
@@ -18,15 +21,19 @@ REGISTERS = {
     "DC_RE": 0x03C, "DC_IM": 0x040, "COUNT_LO": 0x044, "COUNT_HI": 0x048,
     "CSUM_CLIPS": 0x080, "SYNTH_CLIPS": 0x084, "OVERRANGES": 0x088, "DROPS": 0x08C,
     "ABORTS": 0x090, "FRAMES": 0x094, "SATURATIONS": 0x098,
+    "MON_CONTROL": 0x100, "MON_SETTINGS": 0x104, "GLITCHES": 0x108,
 }
+REGISTERS.update(SWEEP_REGISTERS)
+REGISTERS.update(PPS_REGISTERS)
 NAMES = {address: name for name, address in REGISTERS.items()}
-READ_ONLY = {"ID", "CONFIG", "STATUS", "N_ACTIVE", "N_PENDING", "EPOCH", "DC_RE", "DC_IM", "COUNT_LO", "COUNT_HI"}
-COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "DROPS", "ABORTS", "FRAMES", "SATURATIONS")
+READ_ONLY = {"ID", "CONFIG", "STATUS", "N_ACTIVE", "N_PENDING", "EPOCH", "DC_RE", "DC_IM", "COUNT_LO", "COUNT_HI",
+             "SWEEP_STATUS"}
+COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "DROPS", "ABORTS", "FRAMES", "SATURATIONS", "GLITCHES")
 TABLE_BASE = 0x8000
 TABLE_BANK_STRIDE = 0x2000
 
 ERROR_BITS = {"N_ILLEGAL": 0, "COMMIT_REJECTED": 1, "START_REJECTED": 2, "TABLE_REJECTED": 3,
-              "DELAY_REJECTED": 4, "VALUE_REJECTED": 5, "ADDRESS": 6}
+              "DELAY_REJECTED": 4, "VALUE_REJECTED": 5, "ADDRESS": 6, "SWEEP_REJECTED": 7}
 
 # Reads within this many channel samples of a state change are left unchecked
 READ_GUARD = 4
@@ -62,6 +69,8 @@ class Window:
     end: int = -1
     kind: str = "open"
     sequence: int = -1
+    sweep: int = 0
+    offset: int = 0
 
 
 @dataclass
@@ -74,7 +83,7 @@ class ToneParams:
 
 
 class Control:
-    def __init__(self, tones, indices, accesses):
+    def __init__(self, tones, indices, accesses, pulses=()):
         self.tones = tones
         self.indices = indices
         self.accesses = sorted(accesses, key=lambda access: access.cycle)
@@ -106,15 +115,20 @@ class Control:
         self.current = None
         self.pending = None
         self.stage_busy_until = -1
+        self.settings_pending = None
 
         zero = np.zeros(tones, dtype=np.int64)
         self.params = [ToneParams(zero, zero, zero, zero, N_RESET)]
         self.lane_params = 0
         self.windows = []
         self.landings = []
+        self.settings_landings = []
         self.epoch_changes = []
         self.status_changes = [tones // 2]
         self.counter_clears = {name: [] for name in COUNTERS}
+        self.monitor_control = monitor.CONTROL_RESET
+        self.monitor_settings = monitor.SETTINGS_RESET
+        self.monitor_changes = [(0, monitor.Settings.from_registers(monitor.CONTROL_RESET, monitor.SETTINGS_RESET))]
 
         # Allocate per-index outputs
         self.window_of = np.full(indices, -1, dtype=np.int64)
@@ -124,6 +138,8 @@ class Control:
         self.delay_at = np.zeros(indices, dtype=np.int64)
         self.headroom_changes = [(0, 4)]
         self.frontend_changes = [(0, (0, 16384, 0))]
+        self.sweep = Sweep(self, ToneParams)
+        self.pps = Pps(self, pulses)
 
     # Apply generator events at index g
     def _generator_step(self, g):
@@ -158,7 +174,9 @@ class Control:
 
         if start:
             pending = self.pending
+            landed = None
             if pending is not None and pending["decision"] <= g:
+                landed = pending
                 if pending["swap"]:
                     self.active_bank ^= 1
                 self.n_active = pending["modulus"]
@@ -168,10 +186,16 @@ class Control:
                 self.landings.append(g)
                 self.status_changes.append(g)
                 incremented = True
+            self.sweep.on_start(g, landed)
+            if self.settings_pending is not None and self.settings_pending <= g:
+                self._land_settings(g)
+                incremented = True
             if incremented:
                 self.epoch = (self.epoch + 1) & 0xFFFFFFFF
                 self.epoch_changes.append(g)
             window = Window(g, self.n_active, self.delay, self.epoch, incremented, self.lane_params)
+            window.sweep = self.sweep.index
+            window.offset = self.pps.offset_at(g)
             self.windows.append(window)
             self.current = window
 
@@ -190,15 +214,19 @@ class Control:
         queue = list(self.accesses)
         position = 0
         for g in range(self.indices):
+            self.pps.enter(g)
             self._generator_step(g)
-            while position < len(queue) and (queue[position].cycle + 1) // 2 <= g:
-                access = queue[position]
-                done = access.cycle + 1
-                if done // 2 == g:
+
+            # Take each cycle's accesses ahead of its PPS step
+            for cycle in self.pps.cycles_of(g):
+                while position < len(queue) and queue[position].cycle + 1 <= cycle:
+                    access = queue[position]
+                    done = access.cycle + 1
+                    if done != cycle:
+                        raise ValueError(f"access at cycle {access.cycle} is out of order")
                     self._access(access, done, g)
-                else:
-                    raise ValueError(f"access at cycle {access.cycle} is out of order")
-                position += 1
+                    position += 1
+                self.pps.step(cycle)
         for access in queue[position:]:
             access.mask = 0
             access.reason = "beyond the simulated range"
@@ -214,7 +242,7 @@ class Control:
 
     def _status(self, done, m):
         marker = self.last_start is not None and m <= self.last_start + self.delay + 2
-        allowed = self.state != STOPPING and not marker
+        allowed = self.state != STOPPING and not marker and not self.pps.armed
         value = self.state | (allowed << 2)
         if self.pending is not None:
             value |= 1 << 3
@@ -225,6 +253,8 @@ class Control:
         if done < self.tones:
             value |= 1 << 5
         value |= self.active_bank << 6
+        value |= int(self.settings_pending is not None) << 9
+        value |= int(self.sweep.running) << 10
         return value
 
     def _access(self, access, done, m):
@@ -232,6 +262,8 @@ class Control:
         address = access.address
         data = access.data & 0xFFFFFFFF
 
+        if address in PPS_PAGE:
+            return self.pps.access(access, done, m)
         if address >= TABLE_BASE:
             return self._table_access(access, done, m)
         name = NAMES.get(address)
@@ -246,13 +278,17 @@ class Control:
 
         if name in READ_ONLY:
             self._reject(access, "ADDRESS")
+        elif name in SWEEP_REGISTERS:
+            self.sweep.write(access, name, data, done, m)
         elif name == "CONTROL":
             start, stop = data & 1, (data >> 1) & 1
+            if stop and not start:
+                self.pps.cancel(m)
             if start and stop:
                 self._reject(access, "VALUE_REJECTED")
             elif start:
                 marker = self.last_start is not None and m <= self.last_start + self.delay + 2
-                if self.state == STOPPING or marker:
+                if self.state == STOPPING or marker or self.pps.armed:
                     self._reject(access, "START_REJECTED")
                 elif self.state == IDLE:
                     index = decision
@@ -265,14 +301,18 @@ class Control:
                 else:
                     self.restart_at = decision
                     self.last_start = decision
-                self.status_changes.append(self.last_start + self.delay + 3)
+                if self.last_start is not None:
+                    self.status_changes.append(self.last_start + self.delay + 3)
             elif stop and self.state == RUNNING:
                 self.state = STOPPING
                 self.stop_at = decision
+                self.sweep.stop(done, m)
         elif name == "COMMIT":
             swap, new_n = data & 1, (data >> 1) & 1
             if not (swap or new_n):
                 self._reject(access, "VALUE_REJECTED")
+            elif self.sweep.running:
+                self._reject(access, "SWEEP_REJECTED")
             elif self.pending is not None:
                 self._reject(access, "COMMIT_REJECTED")
             else:
@@ -288,7 +328,7 @@ class Control:
                 self.stage_busy_until = complete
                 self.pending = {"swap": bool(swap), "new_n": bool(new_n), "modulus": modulus, "params": params,
                                 "commit": done, "stage_start": stage_start, "complete": complete,
-                                "decision": complete // 2 + COMMAND_LEAD}
+                                "decision": self.pps.index_of(complete) + COMMAND_LEAD}
                 self.status_changes.append(complete // 2)
         elif name == "N_NEXT":
             value = data
@@ -303,26 +343,53 @@ class Control:
                 self.delay = data
         elif name == "HEADROOM":
             self.headroom = data & 7
-            self.headroom_changes.append((decision, self.headroom))
+            self._settings_write(m)
         elif name == "FE_CONTROL":
             if data & 3 == 3:
                 self._reject(access, "VALUE_REJECTED")
             else:
                 self.fe_control = data & 0x1F33
-                self._frontend_change(m)
+                self._settings_write(m)
         elif name == "IQ_GAIN":
             self.iq_gain = signed16(data)
-            self._frontend_change(m)
+            self._settings_write(m)
         elif name == "IQ_PHASE":
             self.iq_phase = signed16(data)
-            self._frontend_change(m)
+            self._settings_write(m)
         elif name == "ERROR":
-            self.error &= ~data & 0x7F
+            self.error &= ~data & 0xFF
         elif name in COUNTERS:
             self.counter_clears[name].append(done)
+        elif name in ("MON_CONTROL", "MON_SETTINGS"):
+            self._monitor_write(access, name, data, done)
 
-    def _frontend_change(self, m):
-        self.frontend_changes.append((m + 1, (self.fe_control, self.iq_gain, self.iq_phase)))
+    # Record monitor settings by the cycle of the write
+    def _monitor_write(self, access, name, data, done):
+        if name == "MON_CONTROL":
+            self.monitor_control = data & 3
+        elif monitor.settings_rejected(data):
+            self._reject(access, "VALUE_REJECTED")
+            return
+        else:
+            self.monitor_settings = data & monitor.SETTINGS_MASK
+        self.monitor_changes.append((done, monitor.Settings.from_registers(self.monitor_control,
+                                                                           self.monitor_settings)))
+
+    # Apply settings at once while idle, else hold them for the next window start
+    def _settings_write(self, m):
+        if self.state == IDLE and self.settings_pending is None:
+            self.headroom_changes.append((m + 1, self.headroom))
+            self.frontend_changes.append((m + 1, (self.fe_control, self.iq_gain, self.iq_phase)))
+        elif self.settings_pending is None:
+            self.settings_pending = m + COMMAND_LEAD
+            self.status_changes.append(m)
+
+    def _land_settings(self, g):
+        self.headroom_changes.append((g, self.headroom))
+        self.frontend_changes.append((g + self.delay - 10, (self.fe_control, self.iq_gain, self.iq_phase)))
+        self.settings_landings.append(g)
+        self.settings_pending = None
+        self.status_changes.append(g)
 
     def _read(self, name, access, done, m):
         if name == "ID":
@@ -331,6 +398,8 @@ class Control:
             return self.tones | (16 << 16) | (8 << 24)
         if name in ("CONTROL", "COMMIT"):
             return 0
+        if name in SWEEP_REGISTERS:
+            return self.sweep.read(name, access, m)
         if name == "STATUS":
             if self._near(self.status_changes, m):
                 access.mask = 0
@@ -355,6 +424,10 @@ class Control:
             return self.epoch
         if name == "DELAY":
             return self.delay
+        if name == "MON_CONTROL":
+            return self.monitor_control
+        if name == "MON_SETTINGS":
+            return self.monitor_settings
         if name == "HEADROOM":
             return self.headroom
         if name == "FE_CONTROL":

@@ -1,6 +1,7 @@
 # Bit-accurate datapath
 import numpy as np
 
+from .channel_gain import channel_filter
 from .fixed import cordic_lut, rnd, sat, saturates, transform16
 
 CHANNELS = 16
@@ -49,16 +50,16 @@ def channel_sums(control, progress=None):
     return sat(shifted_re, 16), sat(shifted_im, 16), clipped
 
 
-def channel_signs(indices, channels=CHANNELS):
-    m = np.arange(indices)[:, None]
+def channel_signs(indices, channels=CHANNELS, offsets=None):
+    m = np.arange(indices)[:, None] if offsets is None else (np.arange(indices) + offsets)[:, None]
     c = np.arange(channels)[None, :]
     return np.where((c * m) % 2 == 1, -1, 1).astype(np.int64)
 
 
 # Run the synthesis bank
-def synthesis(x_re, x_im, prototype):
+def synthesis(x_re, x_im, prototype, offsets=None):
     indices = x_re.shape[0]
-    sign = channel_signs(indices)
+    sign = channel_signs(indices, offsets=offsets)
     f_re, f_im = transform16(x_re * sign, x_im * sign)
     v_re = sat(rnd(f_re, 2), 16)
     v_im = sat(rnd(f_im, 2), 16)
@@ -88,12 +89,16 @@ def delayed(samples, lag):
 
 
 # Model the converters
-def converter(y_re, y_im, delay, gain_re, gain_im, noise_re, noise_im, noise_ovr):
+def converter(y_re, y_im, delay, gain_re, gain_im, noise_re, noise_im, noise_ovr, glitch_re=0, glitch_im=0,
+              taps=None):
     d_re = delayed(y_re, DAC_LATENCY + delay)
     d_im = delayed(y_im, DAC_LATENCY + delay)
-    a_re = rnd(d_re * gain_re, 14) + noise_re
-    a_im = rnd(d_im * gain_im, 14) + noise_im
-    over = noise_ovr | saturates(a_re, 16) | saturates(a_im, 16)
+    filter_over = False
+    if taps is not None:
+        d_re, d_im, filter_over = channel_filter(d_re, d_im, *taps)
+    a_re = rnd(d_re * gain_re, 14) + noise_re + glitch_re
+    a_im = rnd(d_im * gain_im, 14) + noise_im + glitch_im
+    over = noise_ovr | filter_over | saturates(a_re, 16) | saturates(a_im, 16)
     return sat(a_re, 16), sat(a_im, 16), over
 
 
@@ -143,7 +148,7 @@ def front_end(loop_re, loop_im, adc_re, adc_im, adc_ovr, fe_control, iq_gain, iq
 
 
 # Run the analysis bank
-def analysis(x2_re, x2_im, over, prototype):
+def analysis(x2_re, x2_im, over, prototype, offsets=None):
     indices = len(x2_re) // 8
     pad_re = np.concatenate([np.zeros(128, dtype=np.int64), x2_re])
     pad_im = np.concatenate([np.zeros(128, dtype=np.int64), x2_im])
@@ -159,7 +164,7 @@ def analysis(x2_re, x2_im, over, prototype):
     u_im = rnd(u_im, 15)
     assert not saturates(u_re, 18).any() and not saturates(u_im, 18).any()
     f_re, f_im = transform16(u_re, u_im)
-    sign = channel_signs(indices)
+    sign = channel_signs(indices, offsets=offsets)
     y_re = sat(sign * rnd(f_re, 2), 16)
     y_im = sat(sign * rnd(f_im, 2), 16)
 

@@ -6,7 +6,8 @@ import numpy as np
 from . import datapath
 from .control import COUNTERS, Control
 from .fixed import cordic_lut, crc32, load_prototype
-from .noise import converter_noise
+from .monitor import QualityMonitor
+from .noise import converter_noise, glitch_samples, tone_glitches
 
 INT32_MIN = -(1 << 31)
 INT32_MAX = (1 << 31) - 1
@@ -69,11 +70,12 @@ def saturating_sums(control, window, y_re, y_im, tones_hit):
     return acc_i, acc_q, hit
 
 
-def frame_bytes(sequence, window, tones, flags, values_i, values_q, saturated):
-    header = struct.pack("<IIQHHBBH8x", sequence & 0xFFFFFFFF, window.epoch & 0xFFFFFFFF, 8 * window.start,
-                         window.length, tones, flags, 0, 0)
+def frame_bytes(sequence, window, tones, flags, values_i, values_q, saturated, monitor_flags=0):
+    header = struct.pack("<IIQHHBBH8x", sequence & 0xFFFFFFFF, window.epoch & 0xFFFFFFFF,
+                         (8 * (window.start + window.offset)) & 0xFFFFFFFFFFFFFFFF,
+                         window.length, tones, flags, 0, window.sweep & 0xFFFF)
     body = bytearray(header)
-    tone_flags = flags | (saturated.astype(np.int64) << 3)
+    tone_flags = flags | (saturated.astype(np.int64) << 3) | monitor_flags
     records = np.zeros((tones, 9), dtype=np.uint8)
     records[:, 0:4] = np.asarray(values_i, dtype="<i4").view(np.uint8).reshape(tones, 4)
     records[:, 4:8] = np.asarray(values_q, dtype="<i4").view(np.uint8).reshape(tones, 4)
@@ -107,15 +109,28 @@ def cover(low, high, size):
     return np.cumsum(difference[:-1]) > 0
 
 
+def monitor_settings(changes, low, high, sequence):
+    """Monitor settings of a frame whose first record enters the monitor in a cycle from low to high. A write
+    that completes in cycle c applies from entry cycle c + 1, so a write inside that range is ambiguous."""
+    settings = changes[0][1]
+    for cycle, value in changes:
+        if cycle < low:
+            settings = value
+        elif cycle < high:
+            raise ValueError(f"monitor settings written in cycle {cycle}, while frame {sequence} may enter the "
+                             f"monitor (cycles {low} to {high})")
+    return settings
+
+
 class BlockModel:
-    def __init__(self, tones, cycles, accesses, converter, ready=None, seed=1, noise=None, progress=print):
+    def __init__(self, tones, cycles, accesses, converter, ready=None, seed=1, noise=None, progress=print, pps=()):
         self.tones = tones
         self.cycles = cycles
         self.indices = (cycles + 1) // 2 + 64
         self.converter = converter
         self.ready = ready
         self.progress = progress or (lambda text: None)
-        self.control = Control(tones, self.indices, accesses)
+        self.control = Control(tones, self.indices, accesses, pps)
         if noise is None:
             noise = converter_noise(cycles, converter, seed)
         self.noise = noise
@@ -129,7 +144,7 @@ class BlockModel:
 
         # Run the excitation path
         x_re, x_im, csum_clip = datapath.channel_sums(control, say)
-        y_re, y_im, synth_clip, v_clip = datapath.synthesis(x_re, x_im, prototype)
+        y_re, y_im, synth_clip, v_clip = datapath.synthesis(x_re, x_im, prototype, offsets=control.pps.offsets(control.indices))
         csum_clip &= control.window_of >= 0
         self.x_re, self.x_im = x_re, x_im
         self.y_re, self.y_im = y_re, y_im
@@ -139,9 +154,15 @@ class BlockModel:
         # Run the converters and the analysis path
         samples = 8 * self.indices
         noise_re, noise_im, noise_ovr = (self._extend(part, samples) for part in self.noise)
+        noise_re, noise_im, noise_ovr = control.pps.to_index_axis(noise_re, noise_im, noise_ovr)
         settings = self.converter
+        self.glitches = tone_glitches(settings, control, self.tones)
+        glitch_re, glitch_im = glitch_samples(self.glitches, samples)
+        glitch_re, glitch_im = control.pps.to_index_axis(glitch_re, glitch_im)
         adc_re, adc_im, adc_ovr = datapath.converter(y_re, y_im, settings["delay"], settings["gain_re"],
-                                                     settings["gain_im"], noise_re, noise_im, noise_ovr)
+                                                     settings["gain_im"], noise_re, noise_im, noise_ovr,
+                                                     glitch_re, glitch_im, taps=settings.get("taps"))
+        self.glitch_re, self.glitch_im = glitch_re, glitch_im
         loop_re = datapath.delayed(y_re, datapath.LOOPBACK_LATENCY)
         loop_im = datapath.delayed(y_im, datapath.LOOPBACK_LATENCY)
         fe_control, iq_gain, iq_phase = control.frontend_by_index()
@@ -152,7 +173,8 @@ class BlockModel:
         self.over = over
         self.dc_re, self.dc_im = dc_re, dc_im
         self.fe_control = fe_control
-        ya_re, ya_im, flagged = datapath.analysis(x2_re, x2_im, over, prototype)
+        ya_re, ya_im, flagged = datapath.analysis(x2_re, x2_im, over, prototype,
+                                                     offsets=control.pps.offsets(control.indices))
         self.analysis_re, self.analysis_im, self.analysis_over = ya_re, ya_im, flagged
         say(f"analysis: {int(over.reshape(-1, 4).any(axis=1)[:self.cycles].sum())} over-range cycles")
 
@@ -160,6 +182,7 @@ class BlockModel:
         self._windows()
         self._truth()
         self._frames_out()
+        self._monitor()
         self._counters()
         self._resolve_reads()
         return self
@@ -183,6 +206,7 @@ class BlockModel:
         self.abort_demod = np.zeros(size, dtype=bool)
         self.clip_demod[target[clip]] = True
         self.abort_demod[target[control.sideband_abort]] = True
+        control.pps.mask_sideband(self.clip_demod, self.abort_demod)
 
     def _windows(self):
         control = self.control
@@ -205,6 +229,7 @@ class BlockModel:
                 next_start = following.first
             flags = window_flags(first, end, window.first, next_start, self.analysis_over, self.clip_demod,
                                  self.abort_demod)
+            flags |= control.pps.open_flags(end)
             self.completed.append({"window": window, "first": first, "end": end, "flags": flags,
                                    "i": values_i, "q": values_q, "saturated": saturated,
                                    "frame": frame_bytes(window.sequence, window, self.tones, flags,
@@ -227,6 +252,8 @@ class BlockModel:
             lags.add(datapath.LOOPBACK_LATENCY)
         if select & {0, 2} and (self.converter["gain_re"] or self.converter["gain_im"]):
             lags.add(datapath.DAC_LATENCY + self.converter["delay"])
+            if self.converter.get("taps") is not None:
+                lags.add(datapath.DAC_LATENCY + self.converter["delay"] + len(self.converter["taps"][0]) - 1)
         return sorted(lags)
 
     def _truth(self):
@@ -286,6 +313,7 @@ class BlockModel:
                 entry["output"] = "dropped"
             else:
                 entry["output"] = "uncertain"
+            entry["monitor_by"] = late_done if late_done >= 0 else self.cycles
 
     def _drain(self, ready_cycles, beats, start_delay, fill_cycles, drop_delay):
         results = []
@@ -304,6 +332,37 @@ class BlockModel:
             results.append(("sent", done if done < self.cycles else -1))
         return results
 
+    # Run the monitor over the frames that reach it
+    def _monitor(self):
+        """A dropped frame never reaches the monitor. After a frame that may or may not have been dropped
+        the monitor state is unknown, so later frames with the monitor enabled are left unchecked."""
+        quality = QualityMonitor(self.tones)
+        self.glitch_spans = []
+        unknown_after = None
+        for entry in self.completed:
+            if entry["output"] == "dropped":
+                continue
+            window = entry["window"]
+            low = 2 * (entry["end"] + FLAG_SETTLE) - 4
+            high = entry["monitor_by"]
+            settings = monitor_settings(self.control.monitor_changes, low, high, window.sequence)
+            flags = entry["flags"] | (entry["saturated"].astype(np.int64) << 3)
+            values_i, values_q, merged, events = quality.frame(window.epoch, entry["i"], entry["q"], flags, settings)
+            if settings.enable and unknown_after is not None:
+                entry["output"] = "uncertain"
+                entry["unpredictable"] = True
+            if entry["output"] == "uncertain" and unknown_after is None:
+                unknown_after = window.sequence
+            if not settings.enable:
+                continue
+            entry["i"] = np.array(values_i, dtype=np.int64)
+            entry["q"] = np.array(values_q, dtype=np.int64)
+            entry["monitor_flags"] = np.array(merged, dtype=np.int64) & 0x70
+            entry["glitches"] = events
+            entry["frame"] = frame_bytes(window.sequence, window, self.tones, entry["flags"], entry["i"], entry["q"],
+                                         entry["saturated"], entry["monitor_flags"])
+            self.glitch_spans.append((low, high + self.tones + 10, events))
+
     def _counters(self):
         control = self.control
         events = {name: [] for name in COUNTERS}
@@ -313,9 +372,12 @@ class BlockModel:
         for window in control.windows:
             if window.kind == "abort":
                 events["ABORTS"].append(2 * (window.end + window.delay))
+        events["ABORTS"] += control.pps.discards
         for entry in self.completed:
             if entry["saturated"].any():
                 events["SATURATIONS"].append(2 * entry["end"])
+        for low, _, count in self.glitch_spans:
+            events["GLITCHES"] += [low] * count
 
         # Count a drop when the next window completes, and leave reads after an open outcome unchecked.
         self.drops_open_from = 1 << 62
@@ -334,6 +396,9 @@ class BlockModel:
         start = max(clears) if clears else -1
         edges = [start, cycle] if start >= 0 else [cycle]
         certain = not any(np.any(np.abs(events - edge) <= guard) for edge in edges)
+        if name == "GLITCHES":
+            certain = certain and not any(count and low - guard <= edge <= high + guard
+                                          for low, high, count in self.glitch_spans for edge in edges)
         if name == "DROPS" and cycle + guard >= self.drops_open_from:
             certain = False
         count = int(((events > start) & (events <= cycle)).sum())

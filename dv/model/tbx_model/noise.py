@@ -15,6 +15,8 @@ def converter_noise(cycles, converter, seed):
 
     # Add decaying glitches
     for glitch in converter.get("glitches", []):
+        if "tone" in glitch:
+            continue
         start = int(glitch["sample"])
         amplitude = float(glitch["amplitude"])
         decay = float(glitch.get("decay", 0.9))
@@ -40,6 +42,73 @@ def converter_noise(cycles, converter, seed):
         re[start:end] = 32767
         im[start:end] = 32767
     return re, im, over
+
+
+# Resolve tone glitches to integer rotors
+def tone_glitches(converter, control, tones):
+    """Integer parameters of every glitch that names a tone: first converter sample, length, start value
+    and rotor (Q15), taken from the tone's word in the window running at the glitch's cycle."""
+    resolved = []
+    for glitch in repeated(converter.get("glitches", [])):
+        if "tone" not in glitch:
+            continue
+        tone = int(glitch["tone"])
+        cycle = int(glitch["cycle"])
+        amplitude = float(glitch["amplitude"])
+        decay = float(glitch.get("decay", 0.999))
+        if not 0 < decay < 1 or not 0 <= tone < tones:
+            raise ValueError(f"glitch on tone {tone}: decay {decay} must lie in (0, 1) and the tone must exist")
+        if "frequency" in glitch:
+            frequency = float(glitch["frequency"])
+        else:
+            frequency = tone_frequency(control, tone, cycle // 2, tones)
+        length = int(glitch.get("length", 0)) or int(np.ceil(np.log(0.5 / max(abs(amplitude), 0.5)) / np.log(decay))) + 1
+        phase = 2 * np.pi * float(glitch.get("phase", 0.0))
+        resolved.append({"sample": 4 * cycle, "length": length,
+                         "start_re": int(np.round(amplitude * np.cos(phase))),
+                         "start_im": int(np.round(amplitude * np.sin(phase))),
+                         "rotor_re": int(np.round(32768 * decay * np.cos(2 * np.pi * frequency))),
+                         "rotor_im": int(np.round(32768 * decay * np.sin(2 * np.pi * frequency)))})
+    return resolved
+
+
+def repeated(glitches):
+    """Expand a glitch with repeat and every into that many copies, every cycles apart."""
+    for glitch in glitches:
+        if "tone" not in glitch:
+            yield glitch
+            continue
+        for copy in range(int(glitch.get("repeat", 1))):
+            yield dict(glitch, cycle=int(glitch["cycle"]) + copy * int(glitch.get("every", 0)))
+
+
+def tone_frequency(control, tone, index, tones):
+    """Frequency of a tone in turns per converter sample at generator index, from the window that runs
+    there or, while idle, the last one started before it."""
+    started = [window for window in control.windows if window.start <= index]
+    if not started:
+        raise ValueError(f"glitch on tone {tone} at generator index {index}: no window has started")
+    params = control.params[started[-1].params]
+    offset = int(params.word[tone]) % params.modulus / params.modulus
+    if offset >= 0.5:
+        offset -= 1.0
+    channel = tone // (tones // 16)
+    return channel / 16 + offset / 8
+
+
+def glitch_samples(resolved, samples):
+    """Sum of the tone glitches at every converter sample. Each term is z_(k+1) = rnd(z_k x rotor, 15)."""
+    glitch_re = np.zeros(samples, dtype=np.int64)
+    glitch_im = np.zeros(samples, dtype=np.int64)
+    for glitch in resolved:
+        z_re, z_im = glitch["start_re"], glitch["start_im"]
+        r_re, r_im = glitch["rotor_re"], glitch["rotor_im"]
+        first = glitch["sample"]
+        for n in range(first, min(first + glitch["length"], samples)):
+            glitch_re[n] += z_re
+            glitch_im[n] += z_im
+            z_re, z_im = ((z_re * r_re - z_im * r_im + 16384) >> 15, (z_re * r_im + z_im * r_re + 16384) >> 15)
+    return glitch_re, glitch_im
 
 
 def ready_pattern(cycles, ready, seed):
