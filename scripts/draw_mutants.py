@@ -8,6 +8,7 @@ kept; a later draw only adds rows.
 """
 
 import argparse
+import difflib
 import pathlib
 import re
 import subprocess
@@ -40,6 +41,19 @@ CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|enable|start|stop|fini
                            r"count|pointer|full|empty|take|drop|first|last|busy|error|run|fill)\w*", re.I)
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|output|logic\b|"
                   r"assert|assume|cover|a_\w+\s*:|else \$error|\$)")
+
+
+def added_lines(path, revision):
+    """Numbers of the lines of path that are not in it at revision."""
+    before = subprocess.run(["git", "show", f"{revision}:{path}"], capture_output=True, text=True)
+    after = path.read_text().splitlines()
+    if before.returncode != 0:
+        return set(range(1, len(after) + 1))
+    matcher = difflib.SequenceMatcher(a=before.stdout.splitlines(), b=after, autojunk=False)
+    kept = set()
+    for block in matcher.get_matching_blocks():
+        kept.update(range(block.b + 1, block.b + block.size + 1))
+    return set(range(1, len(after) + 1)) - kept
 
 
 def candidate_lines(path):
@@ -81,6 +95,7 @@ def main():
     parser.add_argument("--seed", default="tabuaeran")
     parser.add_argument("--count", type=int, required=True, help="rows to add")
     parser.add_argument("--kind", choices=["control", "datapath"], help="draw only this kind")
+    parser.add_argument("--since", help="draw only lines added since this revision")
     parser.add_argument("units", nargs="+", help="unit=test:file,file,...")
     args = parser.parse_args()
 
@@ -95,8 +110,11 @@ def main():
         test, _, files = rest.partition(":")
         for name in files.split(","):
             path = pathlib.Path(name)
+            fresh = added_lines(path, args.since) if args.since else None
             for number, kind, old, new in candidate_lines(path):
                 if (str(path), str(number)) in taken:
+                    continue
+                if fresh is not None and number not in fresh:
                     continue
                 pools[kind].append("\t".join([unit, str(path), str(number), kind, old.strip(), new.strip(), test]))
 

@@ -2,6 +2,8 @@
 """Apply each mutant of the table to a copy of the tree and run its test."""
 
 import argparse
+import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
@@ -77,6 +79,26 @@ def run(command, cwd, log, timeout):
         return code
 
 
+def try_mutant(root, row, work, timeout):
+    """Apply one mutant to its own copy, build it and run its test."""
+    copy = work / row["id"]
+    log = work / f"{row['id']}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    log.write_text(f"{row['id']} {row['file']}:{row['line']}\n- {row['old']}\n+ {row['new']}\n")
+    make_copy(root, copy)
+    start = time.monotonic()
+    if not apply(copy, row):
+        return "gone", 0.0, log
+    built = run(["make", "--no-print-directory", f"build-{row['test']}"], copy, log, timeout)
+    if built != 0:
+        return "unbuilt", time.monotonic() - start, log
+    result = run(["make", "--no-print-directory", row["test"]], copy, log, timeout)
+    shutil.rmtree(copy)
+    if result is None:
+        return "timeout", time.monotonic() - start, log
+    return ("killed" if result != 0 else "survived"), time.monotonic() - start, log
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("dv/mutants/mutants.tsv"))
@@ -85,6 +107,8 @@ def main():
     parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/mutants"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="mutants run at once")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -96,48 +120,39 @@ def main():
     killed = survived = unbuilt = waived = equivalent = 0
     problems = []
 
-    for row in rows:
-        copy = args.work / row["id"]
-        log = args.work / f"{row['id']}.log"
-        log.parent.mkdir(parents=True, exist_ok=True)
-        log.write_text(f"{row['id']} {row['file']}:{row['line']}\n- {row['old']}\n+ {row['new']}\n")
-        make_copy(root, copy)
-        start = time.monotonic()
-        if not apply(copy, row):
-            print(f"{row['id']} LINE GONE {row['file']}:{row['line']}")
-            problems.append(row["id"])
-            continue
+    # Run the mutants side by side and report each as it ends
+    print(f"running {len(rows)} mutants, {args.jobs} at a time", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = {pool.submit(try_mutant, root, row, args.work, args.timeout): row for row in rows}
+        for done in concurrent.futures.as_completed(runs):
+            row = runs[done]
+            outcome, seconds, log = done.result()
+            if outcome == "gone":
+                print(f"{row['id']} LINE GONE {row['file']}:{row['line']}", flush=True)
+                problems.append(row["id"])
+                continue
+            if outcome == "unbuilt":
+                print(f"{row['id']} DOES NOT BUILD ({row['file']}:{row['line']}), log {log}", flush=True)
+                unbuilt += 1
+                problems.append(row["id"])
+                continue
 
-        built = run(["make", "--no-print-directory", f"build-{row['test']}"], copy, log, args.timeout)
-        if built != 0:
-            print(f"{row['id']} DOES NOT BUILD ({row['file']}:{row['line']}), log {log}")
-            unbuilt += 1
-            problems.append(row["id"])
-            continue
-
-        result = run(["make", "--no-print-directory", row["test"]], copy, log, args.timeout)
-        seconds = time.monotonic() - start
-        if result is None:
-            verdict = "SURVIVED (wall-clock time-out, no kill)"
-        elif result != 0:
-            verdict = "KILLED"
-        else:
-            verdict = "SURVIVED"
-
-        note = ""
-        if verdict == "KILLED":
-            killed += 1
-        elif row["id"] in proofs:
-            equivalent += 1
-            note = f", proved equivalent: {proofs[row['id']]}"
-        elif row["id"] in waivers:
-            waived += 1
-            note = f", waived: {waivers[row['id']]}"
-        else:
-            survived += 1
-            problems.append(row["id"])
-        print(f"{row['id']} {verdict} by {row['test']} ({seconds:.0f} s) {row['file']}:{row['line']}{note}", flush=True)
-        shutil.rmtree(copy)
+            verdict = {"killed": "KILLED", "survived": "SURVIVED",
+                       "timeout": "SURVIVED (wall-clock time-out, no kill)"}[outcome]
+            note = ""
+            if outcome == "killed":
+                killed += 1
+            elif row["id"] in proofs:
+                equivalent += 1
+                note = f", proved equivalent: {proofs[row['id']]}"
+            elif row["id"] in waivers:
+                waived += 1
+                note = f", waived: {waivers[row['id']]}"
+            else:
+                survived += 1
+                problems.append(row["id"])
+            print(f"{row['id']} {verdict} by {row['test']} ({seconds:.0f} s) {row['file']}:{row['line']}{note}",
+                  flush=True)
 
     print(f"mutants: {killed} killed, {equivalent} proved equivalent, {waived} waived, {survived} survived, "
           f"{unbuilt} did not build")
