@@ -58,7 +58,7 @@ For each channel c and generator index g, the sum S_c[g] adds the lane values of
 
 X_c[g] is clipped when either part saturates. One csum clip event is counted for every generator index at which any channel is clipped.
 
-Change the headroom shift while the engine is idle. A write while windows run takes effect within a few channel samples, but the index at which it applies is not specified and the windows that it touches are not flagged.
+The shift h in force for each generator index follows the rules in Settings changes below.
 
 Synthesis bank
 --------------
@@ -113,7 +113,7 @@ I/Q correction: when enabled, x2 = (re(x1), sat16(rnd(im(x1) x G + re(x1) x P, 1
 
 Over-range count: one event is counted for each cycle in which any of the four samples is over range.
 
-As with the headroom, change the front-end settings while the engine is idle if you need exact results. A write while windows run takes effect at the next channel sample of the front end, which the specification does not tie to an index, and the windows that it touches are not flagged.
+Front-end channel sample m is the group of input samples n = 8m to 8m + 7. Its select, DC and I/Q settings (including the DC shift k used for e(m + 1)) are the ones in force for m by the rules in Settings changes below.
 
 Analysis bank
 -------------
@@ -165,14 +165,44 @@ Commands and changes are decided COMMAND_LEAD = 4 channel samples ahead. For an 
 * Stop while idle or stopping: ignored.
 * Start while stopping, or while the previous start's marker is in flight, is rejected. The marker is in flight while m <= s + D + 2, where s is the index of the previous start or restart.
 
-A change (bank swap, new N, or both) lands at the first window start at or after the decision index of the cycle in which its staging pass completes. At that start the lanes switch to the staged parameters, the new N applies to the window that begins there, the active bank flips for a swap, and the epoch increments. Cycles are counted from the first cycle after reset, which is cycle 0. The clear pass writes entry k of both banks in cycle k. The staging pass of a commit completed in cycle t0 reads tone k in cycle t_s + k, where t_s = max(t0 + 1, T), and completes in cycle t_s + T + 40, the cycle whose decision index decides the landing.
+A change (bank swap, new N, or both, or a sweep step) lands at the first window start at or after the decision index of the cycle in which its staging pass completes. At that start the lanes switch to the staged parameters, the new N applies to the window that begins there, the active bank flips for a swap, and the epoch increments. Cycles are counted from the first cycle after reset, which is cycle 0. The clear pass writes entry k of both banks in cycle k. The staging pass of a commit completed in cycle t0 reads tone k in cycle t_s + k, where t_s = max(t0 + 1, T), and completes in cycle t_s + T + 40, the cycle whose decision index decides the landing.
 
-The epoch is zero after reset and increments at every start from idle, every restart and every landing, once for each start that has any of these.
+The epoch is zero after reset and increments at every start from idle, every restart, every landing of a change and every landing of settings, once for each start that has any of these.
+
+Sweep
+-----
+
+A sweep moves every tone by the same signed step Δ every K windows, for J steps. You program Δ (``SWEEP_STEP``), K (``SWEEP_K``, 1 to 65,535), J (``SWEEP_COUNT``, 1 to 65,535) and the end action (``SWEEP_END``, hold or return), and write GO. GO copies these four settings, so later writes of them apply to the next sweep only. GO is accepted only while the engine is running, no change is pending and no sweep runs. An engine stop ends a sweep, so no sweep runs while the engine is stopping or idle.
+
+Step j (j = 1 to J) is a change whose staging pass reads the active bank, with N = ``N_ACTIVE``, and stages each tone with the word
+
+* w' = (w + j x Δ) mod N
+
+in place of w mod N, before the split into wq and wr. The table itself is not changed. Offset, amplitude and enable are staged as they are. With the return action, a last step stages w' = w mod N and carries sweep index 0. A step changes neither N nor the active bank. Its landing increments the epoch like any change, and the windows starting there and later carry its sweep index (j, or 0 for the return step) until the next landing. The sweep index is zero after reset and after the landing of a commit.
+
+The staging pass of step 1 starts at GO and follows the commit rule above (t0 is the cycle in which GO completes). The pass of each later step, and of the return step, starts when the previous step lands. For a landing at index s_L the pass reads tone k in cycle 2 s_L + k and completes in cycle 2 s_L + T + 40, because it starts in the last cycle of channel sample s_L - 1.
+
+Window starts are counted from each landing of the sweep. Every start at an index above s_L counts (boundaries, restarts and PPS starts alike). A step other than step 1 is armed in the first cycle in which its staging pass has completed and K - 1 starts have been counted. The count reaches K - 1 in the first cycle of channel sample s', where s' is the index of the (K - 1)-th start, or s_L itself for K = 1. Step 1 is armed when its staging pass completes. A step that is armed in channel sample m lands at the first window start at or after m + 4, with the rules for a change above (it does not land at a stop boundary). A step whose pass has completed by then therefore lands exactly at the K-th start after the previous landing.
+
+When a step lands at a start later than the K-th after the previous landing, the late flag in ``SWEEP_STATUS`` is set and stays set until the next GO. The count for the following step starts from the actual landing, so a late step delays the rest of the sweep. With 1,024 tones a pass completes 532 channel samples after the landing, well inside the shortest window, so a step with K = 1 lands at the next boundary unless a restart places an earlier start in between.
+
+The sweep ends at the landing of step J with the hold action, or at the landing of the return step. It also ends at once when you write STOP to ``SWEEP_CONTROL`` or when an engine stop is accepted. Such a stop cancels a step that is not yet armed. Its staging pass, if still running, is abandoned, the change is no longer pending, and the tones and the sweep index stay at the last landed step. A step that is already armed, including one that is armed in the cycle of the stop, stays pending as an ordinary change and lands at the first start at or after m + 4 (after an engine stop, the next start from idle). To return the tones to the table words after a stop, commit NEW_N with ``N_NEXT`` equal to ``N_ACTIVE``.
+
+Settings changes
+----------------
+
+The settings are the headroom shift h, and the front end's input select, DC enable, DC freeze, DC shift k, I/Q enable, gain G and phase P. A write of ``HEADROOM``, ``FE_CONTROL``, ``IQ_GAIN`` or ``IQ_PHASE`` takes effect in one of two ways.
+
+While the engine is idle and no settings are pending, a write that completes in channel sample m applies from generator index m + 1 in the channel sum and from front-end channel sample m + 1.
+
+While the engine is running or stopping, or while settings are pending, the write is held as pending settings and a read returns the written value. Pending settings land at the first window start s at or after the decision index of the write that made them pending. Like a change, they do not land at a stop boundary, so settings pending at a stop land at the next start from idle. Every settings write that completes before channel sample s (in a cycle with C < 8s) joins them and lands at s too. A write that completes in channel sample s or later makes settings pending again for a later start. At the landing start the epoch increments, once together with any change that lands there, so the last window of the old epoch and the first window of the new one both carry the reconfiguration flag.
+
+Landed settings apply from generator index s in the channel sum and from front-end channel sample s + D - 10 (input samples 8(s + D - 10) on). The last window of the old epoch ends at demodulator index s + D - 1, whose analysis output uses input samples up to 8(s + D - 11), so no earlier window sees the new settings. The DC estimate keeps its value across a landing, and its update for channel sample m uses the settings in force for m.
 
 Window descriptors
 ------------------
 
-Each window start records a descriptor: the epoch and N of the window, its timestamp (the counter C in the first cycle of channel sample s), the sweep index (zero while no sweep runs), and first-of-epoch (set when the epoch incremented at this start). The descriptor travels to the demodulators and is matched with the window's finish or abort. A completed window receives the next sequence number, which starts at zero after reset. Aborted windows receive none.
+Each window start records a descriptor: the epoch and N of the window, its timestamp (the counter C in the first cycle of channel sample s), the sweep index (see Sweep above), and first-of-epoch (set when the epoch incremented at this start). The descriptor travels to the demodulators and is matched with the window's finish or abort. A completed window receives the next sequence number, which starts at zero after reset. Aborted windows receive none.
 
 Window flags
 ------------
@@ -251,17 +281,116 @@ The output path holds one frame in its FIFO. A frame is started only when the FI
 PPS alignment
 -------------
 
-This section gives the rules for PPS qualification and the aligned start. That logic is not built yet, and the ``pps`` port is unused in the current design.
+The PPS input aligns the sample counters of several chips, so that windows start on the same converter sample on every chip fed the same pulse and program. ``pps`` is synchronous to ``clk`` and is captured in one flop with no synchronizer, because a synchronizer could resolve a cycle later on one chip than on another. Below, p is the output of that flop, W is the minimum width (``PPS_WIDTH``, where 0 counts as 1), Tp the period, Tt the tolerance, L the miss limit and T0 the load time, all from the PPS registers in the interface chapter. Times are values of the sample counter C, and comparisons between them are made on their difference.
 
-``pps`` is synchronous to ``clk``. It is captured in one flop before qualification, and its setup and hold at the port are constrained like every other input, because a synchronizer could resolve a cycle later on one chip than on another and start that chip 4 converter samples late.
+Pulses
+~~~~~~
 
-A pulse is qualified by a minimum high width and by arriving within a programmed tolerance of an expected time E. The first pulse after PPS is enabled is accepted and sets E one period later. A qualified pulse sets E to its own time plus one period. When E plus the tolerance passes with no pulse, a missing pulse is counted and E advances by one period. After a programmed number of consecutive misses, the input re-acquires on the next pulse of valid width. When an armed start loads the sample counter, E is set in the same cycle to the loaded time plus one period, so that the load cannot place every later pulse outside the window.
+A pulse begins in a cycle t_p in which PPS is enabled, p is high and p was low in the cycle before. Its time is P = C(t_p). The pulse has valid width when p is high in every cycle from t_p to t_p + W - 1, and it is decided in cycle t_d = t_p + W - 1. When p falls before t_d, the pulse is a runt. It is counted in the first cycle in which p is low and has no other effect. A pulse that is still being measured when PPS is disabled, or that began before a counter load and would be decided at or after it, is dropped and not counted. A pulse already high when PPS is enabled is not a pulse.
 
-A counter load that changes the channel-sample phase or parity (C mod 16) would change the banks' sign rotation under windows that are still in the loop. Such a load therefore discards every window that has not been dumped, counts each as aborted, pops its descriptor, and makes the demodulators ignore the markers already in the reference delay.
+Qualification
+~~~~~~~~~~~~~
+
+The qualifier is either acquiring or locked. It is acquiring after reset, while PPS is disabled, and after a re-acquisition. While acquiring, every pulse of valid width qualifies. While locked, a pulse of valid width qualifies when E - Tt <= P <= E + Tt, with E the expected time in cycle t_p. A locked pulse of valid width outside this window is counted as outside and is otherwise ignored. The qualifier's state in cycle t_d decides which of these rules applies.
+
+A qualified pulse locks the qualifier, clears the count of consecutive misses, stores P in ``PPS_CAPTURE`` and sets E = P + Tp from cycle t_d + 1 on.
+
+While locked, a missing pulse is counted in every cycle t in which C(t) > E + Tt, unless a pulse that began inside the window has p high in cycle t and has not been decided before t. E then becomes E + Tp from cycle t + 1 on, and the count of consecutive misses increments. When that count reaches L, the qualifier returns to acquiring and a re-acquisition is counted. L = 0 never re-acquires. Because E moves on by one period at every miss, a single lost pulse does not shift the window, and the pulse after it qualifies when it lies within Tt of the expected time.
+
+Each event (qualified pulse, runt, outside, miss, re-acquisition) is decided in one cycle. ``PPS_STATUS`` and ``PPS_CAPTURE`` show its result from the next cycle, and the counters from the cycle after that.
+
+Armed start
+~~~~~~~~~~~
+
+``PPS_CONTROL.ARM`` arms a start. It is accepted exactly when ``CONTROL.START`` would be, and while a start is armed ``STATUS`` shows a start as not allowed, so ``CONTROL.START`` and a second ARM are rejected. ``PPS_CONTROL.DISARM`` and ``CONTROL.STOP`` cancel an armed start. Disabling PPS does not, but no pulse qualifies while PPS is disabled.
+
+The armed start is taken by the first pulse that qualifies in a cycle t_d after the cycle of the ARM, unless a DISARM or a STOP completes in cycle t_d. From t_d + 1 the engine counts as running, and the start stays armed in ``PPS_STATUS`` until the load, so a later DISARM does nothing. Then:
+
+* The generator presents every generator index whose first cycle is t_d + 2 or earlier in both its cycles, with its markers and descriptor as usual. From cycle t_d + 3 it presents nothing, so the lanes give zero. A landing, a settings landing or a sweep step due at a start that is therefore never presented stays pending.
+* In cycle t_L = t_d + 4 the counter holds C = T0. T0 is a multiple of 16, so t_L is the first cycle of channel sample m0 = T0 / 8, and m0 is even. E = T0 + Tp from t_L on.
+* The first window starts at generator index s0 = m0 + 64, with timestamp T0 + 512 and start alone in its sideband, as a start from idle. The epoch increments there. By then every pipeline between the lanes and the demodulators holds the zeros of idle lanes.
+* The PPS start is a window start for every other rule. A change, settings or a sweep step lands at it when its decision index (on the new scale for cycles from t_L on) is s0 or earlier, so a staging pass that completes in channel sample s0 - 4 or earlier lands there.
+* ``CONTROL.START`` and ARM are rejected from t_d + 1 until the marker of the PPS start has left the reference delay, which is from channel sample s0 + D + 3 on, as after any start.
+* A STOP that completes from t_d + 1 on makes the engine stopping. The PPS start still happens, and its window ends at its first boundary s0 + N.
+
+Counter load
+~~~~~~~~~~~~
+
+When the load changes C mod 8, the channel sample that ends at t_L lasts one cycle, and when it changes C mod 16 the parity of the following channel samples changes. Markers and samples already in the loop belong to the old phase. Every load is therefore treated the same way, whether or not it changes C mod 16, so that chips whose phases differed before the pulse behave alike after it.
+
+* Every window whose descriptor was recorded before t_L and whose finish or abort has not reached the demodulators before t_L is discarded. It receives no sequence number and its descriptor is dropped. ``ABORTS`` counts each such window, one per cycle from t_L + 1.
+* The demodulators ignore the whole sideband (finish, start, abort and clip) at demodulator indices m0 to m0 + D + 31 on the new scale. This covers every marker still in the tone pipeline and the reference delay, and the clip bits of the banks' transient.
+* A completed window whose flags are still open at t_L carries the reconfiguration flag. Windows whose finish reached the demodulators before t_L are otherwise unaffected.
+* The DAC words up to channel sample m0 + 47, and the csum and synth clip events counted in that time, carry the old samples through the changed phase and are not specified. From channel sample m0 + 48 the DAC port carries zero until the first window's samples, which appear from C = T0 + 8 x 81. Chips fed the same PPS, program and ADC samples therefore drive the same DAC words and send the same frames from there on, whichever cycle their resets were released in.
+* At a load that changes C mod 8, the front end's DC estimate takes one update from a channel sample of the wrong length. Keep DC removal disabled or frozen across a PPS start when you need the exact values of the model.
+
+Descriptors are recorded in the second cycle of their start's channel sample, so a start whose first cycle is t_d + 2 has its descriptor recorded in cycle t_d + 3, before the load.
 
 Quality monitor statistics
 --------------------------
 
-This section gives the rules for the monitor's running statistics. They are not built yet, and the monitor currently merges the window flags and passes every record unchanged with bits 4 to 6 of the flag byte at zero.
+The monitor sits between the result buffers and the output path. It takes one tone record per cycle, tones 0 to T - 1 of a frame in consecutive cycles, and a record that is at the monitor's input in cycle c is at its output in cycle c + 10. The monitor never stalls, drops or adds a record, and it keeps the header. It merges the flag byte and, where it substitutes, replaces I and Q. Bits 0 to 2 of the outgoing flag byte are the window flags of the frame, bit 3 is the tone's saturation flag, bits 4 to 6 are the monitor's glitch, substituted and warm-up bits, and bit 7 is zero.
 
-The monitor keeps, for every tone and for I and Q separately, an exponential running mean and variance. It flags a value whose squared deviation from the mean exceeds k^2 times the variance. Flagged values and values from flagged windows do not update the statistics. The monitor remembers the epoch of the last window it processed and restarts the statistics and the warm-up whenever a window of another epoch arrives, so a dropped first window of an epoch still restarts them. A tone whose values are flagged in a programmed number of consecutive windows restarts its own statistics and warm-up from the current value and stops substituting, so a lasting level shift cannot lock the output to the old mean.
+Settings
+~~~~~~~~
+
+The settings are enable, substitute, k (1 to 15), the mean shift s_m (0 to 15), the variance shift s_v (0 to 15), the warm-up length W (1 to 255) and the restart count R (0 to 255, where 0 never restarts). The interface chapter gives their registers and reset values. The monitor samples them in the cycle in which the first record of a frame enters it and uses them for the whole frame. A register write that completes in cycle c applies to every frame whose first record enters the monitor in cycle c + 1 or later, so a write while frames flow applies from the next frame. Write the settings while the engine is idle if you need to know which frame they start at.
+
+Tone state
+~~~~~~~~~~
+
+The monitor keeps, for each tone t:
+
+* for I and for Q separately, a mean m (40-bit signed with 8 fraction bits) and a variance v (unsigned integer, at most 2^62),
+* a warm-up count w (8 bits) and a flag count f (8 bits),
+* a fresh bit.
+
+After reset every tone is fresh. The other fields of a fresh tone are never used, so they need no reset value.
+
+The monitor also keeps the epoch E of the last frame that it processed with the monitor enabled, and a bit P that says E is valid. Reset clears P. At the first record of each frame:
+
+* if the monitor is disabled for the frame, P is cleared,
+* otherwise, if P is clear or the frame's epoch differs from E, every tone becomes fresh before the frame is processed, and then E takes the frame's epoch and P is set.
+
+A frame that starts a new epoch therefore restarts every tone even when the first frame of that epoch was dropped, and so does the first frame after the monitor is enabled.
+
+Records
+~~~~~~~
+
+While the monitor is disabled for a frame, its records leave with bits 4 to 6 clear and I and Q unchanged, and no state changes.
+
+While it is enabled, a record is unusable when any of bits 0 to 3 of its merged flag byte is set (over-range, clip, reconfiguration or saturation). An unusable record leaves with bits 4 to 6 clear and I and Q unchanged, and leaves its tone's state, fresh bit included, as it was.
+
+Every other record is usable. Each usable record of tone t, with values x_I and x_Q, is handled by the first rule that applies:
+
+1. Fresh: the tone starts from this record. For I and Q, m = x x 2^8 and v = 0. Then w = W - 1, f = 0 and the fresh bit is cleared. The record leaves with the warm-up bit.
+2. w > 0: m and v are updated for I and Q, w = w - 1, and the record leaves with the warm-up bit.
+3. w = 0: the record is judged. When it is not flagged, m and v are updated for I and Q, f = 0, and the record leaves with bits 4 to 6 clear. When it is flagged, the rules below apply.
+
+A flagged record leaves with the glitch bit set and counts one glitch event. Its f' = min(f + 1, 255). When R is not 0 and f' >= R, the tone restarts from the record as in rule 1 (m = x x 2^8, v = 0, w = W - 1, f = 0), and the record leaves with the glitch and warm-up bits and with I and Q unchanged. Otherwise m, v and w are left as they were and f = f'. When substitute is set, I is then replaced by m_I >>> 8 and Q by m_Q >>> 8 (the means before this record, 32 bits) and the substituted bit is set. Both values are replaced when either one is flagged.
+
+The glitch event is given in the cycle in which the record leaves the monitor, and the ``GLITCHES`` counter counts it.
+
+Arithmetic
+~~~~~~~~~~
+
+For each of I and Q, with x the 32-bit value of the record and m and v the tone's values before the record:
+
+* a = m >>> 8, the integer part of the mean (32 bits)
+* d = sat32(x - a)
+* e = d x d, unsigned, at most 2^62
+* m' = m + ((x x 2^8 - m) >>> s_m)
+* v' = v + ((e - v) >>> s_v)
+
+The differences are exact signed numbers, so m' lies between m and x x 2^8 and fits 40 bits, and v' lies between v and e. The variance is updated with e from the mean before the update. An update sets m = m' and v = v'.
+
+A record is flagged when e_I > k^2 x v_I or e_Q > k^2 x v_Q, with both products exact. No square root or division is involved. Note that a tone with v = 0 flags any record with d not 0.
+
+Pipeline and state memory
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The monitor is a fixed pipeline of 10 stages. Stage 1 registers the record, looks up the fresh bit and reads the tone's state. Stage 2 registers the state. Stages 3 to 9 compute d, e, the products, the comparison and the updates, and stage 10 drives the record out and writes the new state back. Every multiply is split into registered 8 x 8 partial products: e from the bytes of |d| (four squares and six cross products), and k^2 x v from eight products of k^2 with the bytes of v. The sums for the comparison and the variance update are kept as carry-save rows and added in three pieces over stages 6 to 8.
+
+The state of a tone (both means and variances, w and f, 222 bits) is one word in a single-port RAM. Even tones are in one bank and odd tones in the other, at address t div 2. The write-back of a tone comes 9 cycles after its read. Because 9 is odd and the records of a frame are contiguous, the read of tone t and the write-back of tone t - 9 are always in different banks. A frame can start fewer than 9 cycles after the previous frame ended, and when the gap is odd its first reads meet the last write-backs of the previous frame in the same bank. Such a write-back waits for one cycle in a holding register of its bank. The bank is free in the next cycle, because the next read and the next write-back both go to the other bank. A tone's next record enters at least T cycles (T >= 64) after the previous one, after its write-back, so no forwarding is needed. Records that leave the state unchanged do not write.
+
+The fresh bits are flops, updated in stage 1 because whether a record is usable is known from its flags alone. The first record of a frame that makes every tone fresh sets all of them in its stage 1.

@@ -34,7 +34,7 @@ Review of the plan
      - Checking each PPS pulse against the previous qualified pulse locked the input out after one missing pulse.
      - high
      - An expected time that advances one period per miss, and re-acquisition after a programmed number of misses. The rule is in the datapath chapter.
-     - Not covered: PPS qualification is not built yet.
+     - ``case-pps_missing_pulse`` (an armed start after a missing pulse), ``case-pps_runts``, ``case-pps_early_outside``, ``case-pps_jitter``, ``case-pps_reacquire``, and the qualifier tests of ``make model-test``
    * - R5
      - Rewriting N_NEXT while a new-N change was staging mixed two window lengths across the tones.
      - high
@@ -44,12 +44,12 @@ Review of the plan
      - A sweep step landed at the next window start instead of the K-th, and host writes to a shared table RAM stretched the staging pass past the shortest window.
      - medium
      - One single-port RAM per table bank, staging has priority on its bank and the host's wait is bounded by 2T - 1 cycles. A sweep step is held until its K-th window start.
-     - The table part by ``unit-regs`` and the wait bound by ``make formal``. Not covered: the sweep sequencer is not built yet.
+     - ``product-case-sweep_r6_1024`` (K = 1 at 1,024 tones and N = 1,024 while the host writes the shadow bank every 2 cycles), ``case-sweep_k3_hold`` (K = 3), ``case-sweep_restart``, ``case-sweep_corners`` and ``case-sweep_stop_armed``. The table part by ``unit-regs`` and the wait bound by ``make formal``.
    * - R7
      - Chips whose resets were released a cycle apart started windows 4 converter samples apart, because the channel-sample phase ran from each chip's reset.
      - high
      - The channel-sample phase and bank parity are derived from the sample counter, which an armed PPS start loads.
-     - The derivation by every unit test and case. Not covered: the PPS start is not built yet.
+     - ``pps-two-chips`` (two instances with resets released 1, 2 and 3 cycles apart, one PPS, DAC words and frames compared cycle by cycle and byte for byte), and the derivation by every unit test and case
    * - R8
      - A monitor that followed the drain needed two ports on a single-port result bank, and sharing the port left little margin on the output latency target.
      - medium
@@ -82,29 +82,69 @@ Second reading
      - An asynchronous PPS resolved by a synchronizer one cycle later on one chip than on another starts that chip 4 converter samples late.
      - high
      - PPS is synchronous to the clock, captured in one flop and constrained like every input (interface chapter, port table and datapath chapter, PPS alignment).
-     - Not covered: PPS qualification is not built yet.
+     - ``pps-two-chips``, where chip B sees every pulse 1 to 3 cycles later on its own count, and ``case-pps_first_cycle``
    * - S2
      - A PPS start that changes the frame parity corrupts the previous window, which is still in the loop, without flagging it.
      - high
      - A counter load that changes C mod 16 discards every window not yet dumped and makes the demodulators ignore the markers in flight (datapath chapter, PPS alignment).
-     - Not covered: the PPS start is not built yet.
+     - ``case-pps_start_parity`` (loads that change C mod 8 and only the parity while windows run), ``case-pps_swap_n_start``
    * - S3
      - A lasting level shift is flagged as a glitch forever because flagged values do not update the statistics, and substitution then freezes the output.
      - medium
      - A tone flagged in a programmed number of consecutive windows restarts its statistics and stops substituting (datapath chapter, Quality monitor statistics).
-     - Not covered: the monitor statistics are not built yet.
+     - ``case-monitor_level_shift``, ``unit-qmon``
    * - S4
      - When the first frame of an epoch is dropped, the monitor never restarts its statistics for the new epoch.
      - medium
      - The monitor restarts its statistics whenever the epoch of the next window differs from the last one it processed.
-     - Not covered: the monitor statistics are not built yet.
+     - ``case-monitor_epoch_drop``, ``unit-qmon``
    * - S5
      - A PPS start that loads the counter far back leaves the expected pulse time far ahead, and every later pulse is ignored.
      - high
      - The load sets the expected time to the loaded time plus one period in the same cycle.
-     - Not covered: PPS qualification is not built yet.
+     - ``case-pps_load_far_back``
    * - S6
      - A commit soon after reset stages table entries that the clear pass has not yet written.
      - high
      - Already handled by the plan of record as specified: the staging pass of a commit during the clear pass starts when the clear pass ends.
      - ``case-first_cycle_access``, ``unit-regs``
+
+Review of the additions
+-----------------------
+
+The monitor statistics, PPS alignment, the sweep sequencer and the landing of settings changed the architecture. No separate review of them by engineers outside their design has been held yet. The cases below were found while they were designed and by their tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A frame that starts fewer than 9 cycles after the previous one, after an odd gap, puts the monitor's first state reads in the bank that is still taking the previous frame's last write-backs.
+     - high
+     - Each monitor bank has a one-word holding register that takes a write-back which meets a read, and writes it in the next free cycle (datapath chapter, Pipeline and state memory).
+     - ``unit-qmon`` (odd gaps below 9 cycles between frames)
+   * - A2
+     - A PPS load that changes C mod 8 gives one channel sample of one cycle. The reference delay then wrote its RAM twice in a row, and its output register took the macro output of a write cycle, an undefined word.
+     - high
+     - The reference delay's output registers load only in the cycle after a read, and its fill count counts pointer steps. The demodulators ignore the sideband until every entry written before the load has left the delay.
+     - ``case-pps_start_parity``, ``case-pps_runts``, ``pps-two-chips``
+   * - A3
+     - A headroom or front-end write while windows run took effect at an index that no rule fixed, inside a window that was then sent unflagged.
+     - high
+     - Settings written while running are held and land at the next window start with a new epoch. The headroom applies from generator index s and the front end from channel sample s + D - 10, so only windows flagged as reconfigured see both values.
+     - ``case-settings_headroom_running``, ``case-settings_select_running``, ``case-settings_dc_running``, ``case-settings_iq_running``, ``case-settings_idle_edge``
+   * - A4
+     - A host commit during a sweep would replace the staged step and move the sweep off its K-th window start.
+     - medium
+     - Commits during a sweep are rejected with the sweep error bit, and only the sweep's own STOP ends it.
+     - ``case-sweep_commit_rejected``, ``unit-regs``
+   * - A5
+     - After a PPS start the counter holds the load time T0 in the load cycle, W + 3 cycles after the pulse, while the expected time is set to T0 plus one period. The next pulse therefore arrives 4(W + 3) counter units before its expected time.
+     - low
+     - None yet. With a tolerance of at least 4(W + 3) every later pulse qualifies, which the reset values (W = 16, Tt = 1,800) meet. The limit is listed in the README's known issues.
+     - ``case-pps_load_far_back``, ``pps-two-chips`` (at W and Tt that meet the limit)

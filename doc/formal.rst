@@ -1,16 +1,16 @@
 Formal verification
 ===================
 
-Five units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write and the gate on window starts. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation.
+Six units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write, the gate on window starts and the PPS qualifier's recovery from a missing pulse. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation.
 
 A property that needs a choice, such as the descriptor or beat to follow, takes it from a free harness input, so the proof covers every choice. A proof is unbounded when PDR or k-induction closes it. Otherwise it is a bounded model check from reset, and the depth in cycles is given in the ``.sby`` file and in the tables below.
 
 Running the proofs
 ------------------
 
-``make formal`` runs every proof in turn with SymbiYosys, in about three minutes on one core. Each proof has its work folder in ``build/formal/<unit>_<task>`` and its log in ``build/formal/<unit>_<task>.log``. The target prints a line as each proof starts and ends and closes with ``formal: N passed, M failed``. It fails when a proof fails, ends undecided or runs past its limit of 240 s, which you can change with ``FORMAL_LIMIT``. A failed proof leaves its trace in ``engine_0/trace.vcd`` of the work folder, and a failed induction step leaves ``trace_induct.vcd``.
+``make formal`` runs the proofs with SymbiYosys, half as many at a time as the machine has cores (``FORMAL_JOBS``). Each proof has its work folder in ``build/formal/<unit>_<task>`` and its log in ``build/formal/<unit>_<task>.log``. The target prints a line as each proof starts and ends and closes with ``formal: N passed, M failed``. It fails when a proof fails, ends undecided or runs past its limit of 240 s, which you can change with ``FORMAL_LIMIT``. A failed proof leaves its trace in ``engine_0/trace.vcd`` of the work folder, and a failed induction step leaves ``trace_induct.vcd``.
 
-``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod`` and ``tbx_pkt`` with the checkers of the units that they contain, and nine top-level cases at 64 tones with every checker bound. A failed assertion fails the run, as in ``make test``.
+``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod`` and ``tbx_pkt`` with the checkers of the units that they contain, and eleven top-level cases at 64 tones with every checker bound. A failed assertion fails the run, as in ``make test``.
 
 In both forms a property has the same name, with the prefix ``p_`` in the harness and ``a_`` in the checker.
 
@@ -70,6 +70,25 @@ Results
    * - ``state_legal``
      - the state is never the unused encoding
      - unbounded (k-induction, depth 4)
+   * - ``armed_blocks_start``
+     - ``start_allowed`` is never set while a PPS start is armed
+     - unbounded (k-induction, depth 4)
+
+.. list-table:: PPS qualifier (``tbx_pps``, period 24, tolerance 4, width 2)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Proof
+   * - ``no_lockout``
+     - while locked, a pulse of valid width that began within the tolerance of the expected time qualifies, so after a missing pulse the next good pulse is taken
+     - bounded (BMC, depth 26)
+   * - ``accept``, ``events``, ``state``
+     - qualification, the runt, outside, miss and re-acquisition events, the lock and the captured time equal those of a reference that keeps the expected time as an absolute 64-bit value
+     - bounded (BMC, depth 26)
+   * - ``after_miss`` (cover)
+     - a miss followed by a qualified pulse is reached, at step 16, so the depth holds the whole case
+     - reached
 
 .. list-table:: Frame builder (``tbx_pkt``, 16 tones, 12-beat frames)
    :header-rows: 1
@@ -93,8 +112,8 @@ Results
      - a beat written to the frame store leaves after exactly the beats written before it, with its data and ``tlast`` unchanged
      - bounded, 26 cycles
    * - ``frame_bound``
-     - with ``tready`` held high, the last beat of a taken frame is accepted within T + 20 cycles of its take (36 at 16 tones). One cycle less fails, so the bound is tight.
-     - bounded, 70 cycles
+     - with ``tready`` held high, the last beat of a taken frame is accepted within T + 28 cycles of its take (44 at 16 tones). One cycle less fails, so the bound is tight.
+     - bounded, 78 cycles
 
 .. list-table:: Result hand-off (``tbx_demod`` with ``tbx_result_buf``, 16 tones)
    :header-rows: 1
@@ -135,9 +154,11 @@ Every harness holds reset in the first cycle and releases it for good. The other
    * - ``tbx_regs``
      - an APB4 master (setup phase, then an access phase held with its request until ``pready``), a legal sequencer state, all other inputs free
    * - ``tbx_time``
-     - a start only while ``start_allowed``, never with a stop, a delay of at least ``DELAY_MIN`` and legal window lengths
+     - a start or an arm only while ``start_allowed``, never a start with a stop or an arm with a disarm, a delay of at least ``DELAY_MIN``, legal window lengths and load times, the pulse input free
+   * - ``tbx_pps``
+     - the settings fixed from reset, PPS enabled no earlier than three cycles after reset, a miss limit of 0 to 3, counter loads in any cycle to any multiple of 16 below 4,096, the pulse input free
    * - ``tbx_pkt``
-     - records 1 to 10 cycles after each take, T of them without a gap and with the header held, ``frame_ready`` and ``tready`` free
+     - records 1 to 18 cycles after each take (the demodulators' 8 and the monitor's 10), T of them without a gap and with the header held, ``frame_ready`` and ``tready`` free
    * - ``tbx_demod``
      - window markers as the sequencer issues them (an abort only with a start, an end only in an open window, a descriptor for every start), windows of at least 48 channel samples, a take only of a waiting frame and only between frames
 

@@ -32,7 +32,7 @@ The routed netlist of the whole block is the top module of the synthesized netli
 Layout unit by unit
 -------------------
 
-The 64-tone netlist has 325,697 cells, which is far past the 40,000 cells up to which a block is laid out whole. Every unit of ``tbx_top`` is therefore laid out on its own from one configuration and one constraint file. The constraints budget each unit's ports as they do the block's, with 600 ps maximum and 50 ps minimum delays on every data port. ``tbx_tone``, ``tbx_demod``, ``tbx_anly`` and ``tbx_synth`` are still larger than 40,000 cells, and they were routed whole.
+The 64-tone netlist had 325,697 cells when it was last laid out (375,451 now), which is far past the 40,000 cells up to which a block is laid out whole. Every unit of ``tbx_top`` is therefore laid out on its own from one configuration and one constraint file. The constraints budget each unit's ports as they do the block's, with 600 ps maximum and 50 ps minimum delays on every data port. ``tbx_tone``, ``tbx_demod``, ``tbx_anly`` and ``tbx_synth`` are still larger than 40,000 cells, and they were routed whole.
 
 Note the following settings of ``syn/config.mk``:
 
@@ -52,25 +52,22 @@ Synthesis, measured by ``make synth`` at the slow corner. The slack of the timin
      - Cells
      - Registers
      - Area (um²)
-     - Macros
      - Setup slack, report
      - Setup slack, layout estimate
    * - 1,024 tones
-     - 1,670,803
-     - 410,513
-     - 310,989.6
-     - 11 fakeram_256x128, 9 fakeram7_256x256, 2 fakeram7_2048x39
-     - −129.9 ps
-     - +21 ps
+     - 1,762,480
+     - 427,038
+     - 333,349.2
+     - −173.6 ps
+     - +22 ps
    * - 64 tones
-     - 325,697
-     - 81,563
-     - 54,250.1
-     - 2 fakeram_256x128, 6 fakeram_32x46
-     - −406.3 ps
-     - −26 ps
+     - 375,451
+     - 95,016
+     - 62,297.5
+     - −19.2 ps
+     - +45 ps
 
-The worst paths of the timing report lie in ``tbx_anly``, ``tbx_demod_acc``, ``tbx_synth``, ``tbx_time`` and ``tbx_adcfe``:
+The target is no negative slack in the timing report at 450 MHz. Two rounds of pipelining took the worst paths of the earlier report (−406.3 ps from the sample counter to the epoch, −296.3 ps into the front end's gain product, and −130 ps on the adder trees of both banks and the accumulators) to positive slack, together with the monitor's products, the PPS thresholds and the sweep's step reduction. The target is still missed on the paths below, which are the best figures reached.
 
 .. list-table::
    :header-rows: 1
@@ -80,27 +77,21 @@ The worst paths of the timing report lie in ``tbx_anly``, ``tbx_demod_acc``, ``t
      - End
      - Slack
    * - 1,024 tones
-     - ``u_anly.level1_im_q[6][1][0]``
-     - ``u_anly.level2_im_q[6][0][31]``
-     - −129.9 ps
+     - ``paddr[1]``
+     - ``u_regs.u_table.u_stage.step[10]``
+     - −173.6 ps
    * - 1,024 tones
-     - ``u_demod.u_acc.acc_i[450][35]``
-     - ``u_demod.u_acc.dump[450][26]``
-     - −115.6 ps
-   * - 1,024 tones
-     - ``u_synth.level2_im[3][1][0]``
-     - ``u_synth.level3_im[3][0][30]``
-     - −115.0 ps
+     - ``paddr[1]``
+     - ``u_regs.u_sweep.offset[8]``
+     - −125.5 ps
    * - 64 tones
-     - ``u_time/count_low[2]``
-     - ``u_time/epoch[31]``
-     - −406.3 ps
-   * - 64 tones
-     - ``u_adcfe/cfg_q[7][25]``
-     - ``u_adcfe/gain_prod_q[1][30]``
-     - −296.3 ps
+     - ``u_time/cs_first``
+     - ``u_synth/product_re[2][7][21]``
+     - −19.2 ps
 
-These are slacks before any buffering or sizing. After layout, every unit of the 64-tone build meets setup at the WC corner (table below), although the layout estimate of its synthesis misses the clock by 26 ps. The 1,024-tone build has not been laid out, so its paths are confirmed only by the layout estimate of synthesis, which meets the clock by 21 ps.
+The first two start at an APB input, which the constraints give a 600 ps input delay, and run through the address decode of the register file, whose nets drive many loads before any buffering, into the registers that a commit or a sweep GO loads. Registering the decoded write one cycle before it takes effect would remove them, at the cost of a cycle in the documented timing of those writes. The third is the channel-sample phase from the time base, which selects the synthesis bank's coefficients, and a local copy of the phase in the bank would remove it. In both builds the synthesis estimate of the layout meets the clock.
+
+The layout, equivalence and gate-level results below were measured on the design before the monitor statistics, PPS alignment, the sweep, the settings landing and this timing work, and they have not been rerun on the current design.
 
 Layout of the 64-tone units, measured by ``make pnr``. Cells are the standard cells after layout, with tap and tie cells but without fill cells. Slacks are in picoseconds after detailed routing, with parasitics extracted from the routed wires.
 

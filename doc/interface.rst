@@ -90,7 +90,7 @@ Every port is synchronous to ``clk``. Multi-lane words carry lane i in bits [32i
    * - ``pps``
      - in
      - 1
-     - pulse per second, synchronous to ``clk`` (sampled by one flop, with the port's input delay constrained like every other input)
+     - pulse per second, synchronous to ``clk`` and sampled by one flop with no synchronizer; it must change between 50 ps and 600 ps after a rising edge of ``clk``, the input delays that every data input has, so that every chip fed the pulse sees it rise in the same cycle
 
 Reset
 -----
@@ -104,7 +104,7 @@ APB behaviour
 
 Registers answer in the first access cycle, with no wait state. Table accesses wait as described below. ``pslverr`` is given with ``pready`` when a request is rejected. A rejected write changes nothing but its error bit. Reads of unmapped addresses return zero with ``pslverr``. Every register is 32 bits and must be accessed at a word address. Bits that a register does not define are ignored on a write and read as zero. The value checks below look at the whole written word.
 
-When a request meets more than one rule, the first row of the table below that applies gives the error bit. A write of ``ERROR`` clears the bits written as one and sets none. ``CONTROL`` written with neither bit, and STOP while the engine is idle or stopping, are accepted and do nothing.
+When a request meets more than one rule, the first row of the table below that applies gives the error bit. A write of ``ERROR`` clears the bits written as one and sets none. ``CONTROL`` written with neither bit, and STOP while the engine is idle or stopping, are accepted and do nothing. The same holds for ``SWEEP_CONTROL`` written with neither bit, and for its STOP while no sweep runs.
 
 .. list-table:: Rejected requests
    :header-rows: 1
@@ -113,19 +113,29 @@ When a request meets more than one rule, the first row of the table below that a
      - Error bit
    * - unmapped address, address not a multiple of 4, write to a read-only register, or ``pstrb`` not all ones on a write
      - ``ADDRESS``
-   * - ``CONTROL`` with START and STOP together, or ``COMMIT`` with neither bit
+   * - ``CONTROL`` or ``SWEEP_CONTROL`` with both bits together, ``COMMIT`` with neither bit, or ``SWEEP_K`` or ``SWEEP_COUNT`` written with a value below 1 or above 65,535
      - ``VALUE_REJECTED``
    * - ``N_NEXT`` written with a value below 1,024, above 65,535, or odd
      - ``N_ILLEGAL``
+   * - ``COMMIT`` while a sweep runs, or ``SWEEP_CONTROL.GO`` while a sweep runs, while a change is pending, or while the engine is not running
+     - ``SWEEP_REJECTED``
    * - ``COMMIT`` while a change is pending
      - ``COMMIT_REJECTED``
-   * - ``CONTROL.START`` while stopping, or while the previous start's marker is in flight
+   * - ``CONTROL.START`` while stopping, while the previous start's marker is in flight, or while a PPS start is armed
      - ``START_REJECTED``
    * - table write to the active bank, or to the shadow bank while a swap is pending
      - ``TABLE_REJECTED``
    * - ``DELAY`` written outside 28 to 255, or while the engine is not idle
      - ``DELAY_REJECTED``
    * - ``FE_CONTROL`` written with input select 3
+     - ``VALUE_REJECTED``
+   * - ``MON_SETTINGS`` written with k = 0 or W = 0
+     - ``VALUE_REJECTED``
+   * - ``PPS_CONTROL`` with ARM and DISARM together
+     - ``VALUE_REJECTED``
+   * - ``PPS_CONTROL.ARM`` while ``CONTROL.START`` would be rejected, or while a start is armed
+     - ``START_REJECTED``
+   * - ``PPS_LOAD_LO`` written with any of bits [3:0] set, ``PPS_LOAD_LO`` or ``PPS_LOAD_HI`` written while a start is armed, or ``PPS_WIDTH``, ``PPS_PERIOD`` or ``PPS_TOLERANCE`` written while PPS is enabled
      - ``VALUE_REJECTED``
 
 Register map
@@ -158,12 +168,12 @@ Register map
      - ``STATUS``
      - RO
      - 0x00000024
-     - [1:0] state (0 idle, 1 running, 2 stopping), [2] start allowed, [3] change pending, [4] staging busy, [5] clear busy, [6] active bank, [7] pending swap, [8] pending new N
+     - [1:0] state (0 idle, 1 running, 2 stopping), [2] start allowed, [3] change pending, [4] staging busy, [5] clear busy, [6] active bank, [7] pending swap, [8] pending new N, [9] settings pending, [10] sweep running
    * - 0x010
      - ``ERROR``
      - RW1C
      - 0
-     - [0] ``N_ILLEGAL``, [1] ``COMMIT_REJECTED``, [2] ``START_REJECTED``, [3] ``TABLE_REJECTED``, [4] ``DELAY_REJECTED``, [5] ``VALUE_REJECTED``, [6] ``ADDRESS``
+     - [0] ``N_ILLEGAL``, [1] ``COMMIT_REJECTED``, [2] ``START_REJECTED``, [3] ``TABLE_REJECTED``, [4] ``DELAY_REJECTED``, [5] ``VALUE_REJECTED``, [6] ``ADDRESS``, [7] ``SWEEP_REJECTED``
    * - 0x014
      - ``N_NEXT``
      - RW
@@ -258,7 +268,7 @@ Register map
      - ``ABORTS``
      - RW
      - 0
-     - windows discarded by a restart
+     - windows discarded by a restart or a counter load
    * - 0x094
      - ``FRAMES``
      - RW
@@ -269,6 +279,36 @@ Register map
      - RW
      - 0
      - completed windows in which any tone's accumulator saturated
+   * - 0x0C0
+     - ``SWEEP_STEP``
+     - RW
+     - 0
+     - [15:0] signed step Δ added to every frequency word per step
+   * - 0x0C4
+     - ``SWEEP_K``
+     - RW
+     - 1
+     - [15:0] window starts per step K, 1 to 65,535
+   * - 0x0C8
+     - ``SWEEP_COUNT``
+     - RW
+     - 1
+     - [15:0] number of steps J, 1 to 65,535
+   * - 0x0CC
+     - ``SWEEP_END``
+     - RW
+     - 0
+     - [0] end action (0 hold, 1 return)
+   * - 0x0D0
+     - ``SWEEP_CONTROL``
+     - WO
+     - 0
+     - [0] GO, [1] STOP; reads as zero
+   * - 0x0D4
+     - ``SWEEP_STATUS``
+     - RO
+     - 0
+     - [15:0] sweep index of windows now starting, [16] sweep running, [17] late step since the last GO
    * - 0x8000
      - ``TABLE``
      - RW
@@ -296,10 +336,138 @@ The entry is one RAM word, so you write it as a pair. A write of word 0 is held 
 
 You write the shadow bank, which is the bank that ``STATUS`` does not name as active, and you can read both. The staging pass has priority on the bank it reads. The pass holds that bank while it reads it, from the commit to cycle t_s + T - 1 (the datapath chapter defines t_s), and a table access to that bank waits until then. The clear pass after reset holds every table access for T cycles, so the first table access can complete in cycle T. A table access never waits more than 2T - 1 cycles. That longest wait happens right after reset, when a commit during the clear pass starts its staging pass as soon as the clear pass ends.
 
+Quality monitor registers
+-------------------------
+
+The quality monitor has its own page at 0x100 to 0x17F. Its settings are described in the datapath chapter under Quality monitor statistics. Other offsets of the page are unmapped.
+
+.. list-table:: Quality monitor registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x100
+     - ``MON_CONTROL``
+     - RW
+     - 0
+     - [0] ENABLE, [1] SUBSTITUTE
+   * - 0x104
+     - ``MON_SETTINGS``
+     - RW
+     - 0x08400445
+     - [3:0] k (1 to 15), [7:4] mean shift s_m, [11:8] variance shift s_v, [23:16] warm-up length W (1 to 255), [31:24] restart count R (0 never restarts)
+   * - 0x108
+     - ``GLITCHES``
+     - RW
+     - 0
+     - glitch events of the monitor
+
+``GLITCHES`` follows the same rules as the counters in the register map. A rejected ``MON_SETTINGS`` write leaves every field as it was.
+
+PPS registers
+-------------
+
+The PPS qualifier and the armed start have their own page at 0x180 to 0x1FF. The datapath chapter gives their rules under PPS alignment. Other offsets of the page are unmapped.
+
+.. list-table:: PPS registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x180
+     - ``PPS_CONTROL``
+     - WO
+     - 0
+     - [0] ARM, [1] DISARM; reads as zero
+   * - 0x184
+     - ``PPS_CONFIG``
+     - RW
+     - 0x00000300
+     - [0] ENABLE, [15:8] miss limit L (0 never re-acquires)
+   * - 0x188
+     - ``PPS_WIDTH``
+     - RW
+     - 16
+     - [15:0] minimum high width W in cycles (0 counts as 1)
+   * - 0x18C
+     - ``PPS_PERIOD``
+     - RW
+     - 1,800,000,000
+     - [31:0] period Tp in counter units
+   * - 0x190
+     - ``PPS_TOLERANCE``
+     - RW
+     - 1,800
+     - [15:0] tolerance Tt in counter units
+   * - 0x194
+     - ``PPS_LOAD_LO``
+     - RW
+     - 0
+     - load time T0 [31:0]; bits [3:0] must be zero
+   * - 0x198
+     - ``PPS_LOAD_HI``
+     - RW
+     - 0
+     - load time T0 [63:32]
+   * - 0x19C
+     - ``PPS_STATUS``
+     - RO
+     - 0
+     - [0] locked, [1] armed (until the counter load of the start)
+   * - 0x1A0
+     - ``PPS_CAPTURE_LO``
+     - RO
+     - 0
+     - time P [31:0] of the last qualified pulse; a read also captures P [63:32] for ``PPS_CAPTURE_HI``
+   * - 0x1A4
+     - ``PPS_CAPTURE_HI``
+     - RO
+     - 0
+     - P [63:32] as captured by the last read of ``PPS_CAPTURE_LO``
+   * - 0x1A8
+     - ``PPS_PULSES``
+     - RW
+     - 0
+     - qualified pulses
+   * - 0x1AC
+     - ``PPS_RUNTS``
+     - RW
+     - 0
+     - runt pulses
+   * - 0x1B0
+     - ``PPS_OUTSIDE``
+     - RW
+     - 0
+     - pulses of valid width outside the window while locked
+   * - 0x1B4
+     - ``PPS_MISSES``
+     - RW
+     - 0
+     - missing pulses
+   * - 0x1B8
+     - ``PPS_REACQUIRES``
+     - RW
+     - 0
+     - returns to acquiring after L consecutive misses
+
+The five PPS counters follow the same rules as the counters in the register map. Windows discarded by a counter load are counted in ``ABORTS``. ``PPS_CONTROL`` written with neither bit, and DISARM while no start is armed, are accepted and do nothing. ``PPS_CONFIG`` can be written at any time. A miss limit written while PPS is enabled applies from the next miss, and ENABLE takes effect in the cycle after the write, so a pulse counts only if it begins after that cycle. Write T before you arm, because the load uses the value held when the pulse qualifies.
+
+For two chips to start together, give both the same PPS settings, window length, delay and T, enable PPS, wait until ``PPS_STATUS`` shows locked, and arm both within the same second.
+
 Changes
 -------
 
 ``N_NEXT`` is checked when written. A legal value is from 1,024 to 65,535 and a multiple of the joint period, which is 2. A write of ``COMMIT`` selects what lands: SWAP makes the shadow bank active, and NEW_N copies ``N_NEXT`` into ``N_PENDING``. The commit starts the staging pass at once. It reads every entry of the bank that will be active, reduces each word modulo the pending N and loads the lanes. A commit with SWAP alone sets ``N_PENDING`` to ``N_ACTIVE``. A change is pending from the commit until it lands, and ``STATUS`` shows it. ``STATUS`` shows staging busy from the commit until the staging pass completes. A later write of ``N_NEXT`` does not affect a pending change. The datapath chapter gives the cycle at which staging completes and the window start at which the change lands. ``EPOCH``, ``N_ACTIVE``, the active bank and the pending bits of ``STATUS`` all take their new values in the first cycle of the channel sample of the landing start. ``EPOCH`` and ``N_ACTIVE`` change the same way at a start from idle or a restart.
+
+A sweep step is a change with its own staging pass, as the datapath chapter describes under Sweep. From the cycle after GO to the landing that ends the sweep, ``STATUS`` shows the next step as a pending change, with neither pending swap nor pending new N, and shows staging busy during each pass. ``N_PENDING`` equals ``N_ACTIVE`` during a sweep. The sweep running bits of both status registers are set in the cycle after GO. They clear in the cycle after a stop, or in the first cycle of the channel sample of the landing that ends the sweep. The sweep index field of ``SWEEP_STATUS`` and the late flag take their new values at a landing in that same cycle, like ``EPOCH``. GO clears the late flag.
+
+``HEADROOM``, ``FE_CONTROL``, ``IQ_GAIN`` and ``IQ_PHASE`` return the value last written. ``STATUS`` shows settings pending from a write that is held, as the datapath chapter describes under Settings changes, until the first cycle of the channel sample of the start at which the settings land.
 
 A read of ``COUNT_LO`` returns C of the cycle in which it completes. ``STATUS`` shows a start as allowed exactly when ``CONTROL.START`` would be accepted in that cycle.
 
@@ -331,10 +499,68 @@ Requests that meet
      - rejected
    * - counter clear and event in one cycle
      - the counter reads 1
+   * - monitor settings written while frames flow
+     - the frame in progress keeps its settings, and the write applies from the first frame whose first record enters the monitor after the write completes
+   * - first frame of an epoch dropped
+     - the monitor restarts every tone at the next frame it sees, since its epoch differs
    * - start and stop decided at the same index, the start first
      - the new window runs and ends at its first boundary
    * - stop before the first start after reset has reached index 64
      - the first window runs and ends at its first boundary
+   * - pulse decided in the cycle of a DISARM or a STOP
+     - the armed start is cancelled and the counter is not loaded; the pulse qualifies as usual
+   * - ARM in the cycle in which a pulse is decided
+     - that pulse does not take the start; the next qualified pulse does
+   * - ``CONTROL.START`` while a PPS start is armed
+     - rejected with ``START_REJECTED``
+   * - STOP while a PPS start is armed
+     - the armed start is cancelled; a running engine stops as usual
+   * - commit, or settings write, while a PPS start is armed
+     - accepted; the change lands at the first presented start at or after its decision index, which is the PPS start at the latest once staging completes by channel sample s0 - 4
+   * - counter load during a staging pass
+     - the pass goes on; the change lands at the PPS start if the pass completes by channel sample s0 - 4, and at the first boundary after it otherwise
+   * - landing due at a start that the load keeps from being presented
+     - the change stays pending and lands at the PPS start
+   * - STOP between the pulse that takes the start and the PPS start
+     - the PPS start still happens and its window ends at its first boundary
+   * - counter load while windows run, or while completed frames wait or drain
+     - windows not yet finished at the demodulators are discarded and counted in ``ABORTS``; completed windows leave as usual
+   * - pulse between the load and the PPS start
+     - qualified by the usual rules against E = T + Tp; the start is not affected
+   * - ENABLE cleared while a start is armed
+     - the start stays armed and is taken by the first pulse that qualifies after PPS is enabled again
+   * - ``DELAY`` written while a PPS start is armed and the engine is idle
+     - accepted; the PPS start uses the new delay
+   * - reset while a start is armed
+     - the arm, the qualifier and every PPS register return to their reset values
+   * - commit during a sweep
+     - rejected with ``SWEEP_REJECTED``, and the sweep goes on
+   * - GO while a commit's change is pending
+     - rejected with ``SWEEP_REJECTED``
+   * - sweep STOP or engine stop while a step's staging pass runs, or before the step is armed
+     - the pass is abandoned, the step never lands, the change is no longer pending and the sweep ends, with tones and sweep index left at the last landed step
+   * - sweep STOP or engine stop once the step is armed, or in the cycle that arms it
+     - the sweep ends, and the step stays pending and lands at the first start at or after its decision index (after an engine stop, the next start from idle)
+   * - restart or PPS start during a sweep
+     - accepted as usual, its window start counts toward K, and an armed step lands at it
+   * - shadow-bank table write during a sweep
+     - accepted without waiting, because a sweep never reads the shadow bank
+   * - table read of the active bank during a sweep
+     - waits while a step's staging pass reads that bank
+   * - ``N_NEXT`` write during a sweep
+     - accepted, and used by the next commit
+   * - sweep register write during a sweep
+     - accepted, and used by the next GO
+   * - step not armed by its decision at the K-th start
+     - the step lands at the first later start at or after its decision index and the late flag is set
+   * - settings write while a change or a sweep step is pending
+     - the settings land at the first start at or after the write's decision index, independent of the change, and at a start where both land the epoch increments once
+   * - settings write while settings are pending
+     - the write joins them if it completes before the channel sample of their landing start, and is held for a later start otherwise
+   * - settings write in the channel sample of a window start s (either cycle)
+     - held for a later start, so settings that land at s do not include it
+   * - settings write while stopping, or while idle with settings pending
+     - held, and the settings land at the next start from idle
 
 AXI4-Stream output
 ------------------

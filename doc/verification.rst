@@ -6,7 +6,7 @@ The top-level testbench runs ``tbx_top`` against the bit-accurate reference mode
 Running the tests
 -----------------
 
-``make test`` generates and runs every case in ``dv/tests/cases`` except the noise-floor cases, at 64 tones. ``make case-<name>`` runs one of them, and ``make noise-floor`` runs the 1,024-tone noise-floor case. A run prints its progress every 10,000 cycles and ends with ``PASS tb_top <case>``, or stops with a fatal error that names the fault.
+``make test`` generates and runs every case in ``dv/tests/cases`` except the noise-floor cases, at 64 tones. ``make case-<name>`` runs one of them, and ``make noise-floor`` runs the 1,024-tone noise-floor case. A run prints its progress every 10,000 cycles and ends with ``PASS tb_top <case>``, or stops with a fatal error that names the fault. ``make test`` also runs a list of 64-tone cases from a random start of the block (see Random start below).
 
 The testbench files are listed in ``dv/tb/files.f``, with paths from the repository root, so the file list goes after the RTL list. The top module is ``tb_top``. It builds the 64-tone configuration unless the macro ``TBX_TONES`` is set to 1,024, which the noise-floor run needs.
 
@@ -58,6 +58,8 @@ Every piece is a module with its own file in ``dv/tb``. The pieces share the cyc
      - cover points on the ports and on received frames
    * - ``tb_pkg.sv``
      - text parsing, CRC-32, register offsets and the window record
+   * - ``tb_chip.sv``, ``tb_two_chips.sv``
+     - one chip with its own bus program and frame check, and the bench of two chips sharing one PPS
 
 Cycle numbering
 ~~~~~~~~~~~~~~~
@@ -83,7 +85,59 @@ The converter model keeps the DAC samples the block has driven since cycle 0. In
 
 The word is driven at the falling edge, after the DAC word of the same cycle has settled, so any delay from zero up works. After a reset the sample history and the noise sequence start again from cycle 0.
 
-Because the ADC port has no equivalent of the one-channel-sample loopback tap, a converter delay x aligns the reference in ADC mode when D = 43 + x / 8. The cases use x = (D - 43) x 8. D = 28 cannot be aligned in ADC mode, so ``delay_min`` runs with x = 0 and the reference 15 channel samples early, which changes nothing in the comparison with the model.
+The noise term can also carry tone glitches, which the converter model computes itself from ``glitch`` lines in ``converter.txt``. A glitch is a decaying complex exponential that starts at converter sample n0 with the integer value z_0 and is added to both parts ahead of the saturation above. Sample n0 + k receives z_k for k below the glitch's length, and
+
+* z_(k+1) = (rnd(re(z_k) x r_re - im(z_k) x r_im, 15), rnd(re(z_k) x r_im + im(z_k) x r_re, 15))
+
+with the rotor (r_re, r_im) in units of 2^-15. The model and the testbench use the same integers, so the ADC samples agree bit for bit. The case generator derives them from the case's glitch entry as follows.
+
+.. list-table:: Tone glitch parameters
+   :header-rows: 1
+
+   * - Case field
+     - Meaning
+     - Line field
+   * - ``tone``
+     - tone whose frequency the glitch takes, from its word and N in the window running at ``cycle`` (or the last one started before it)
+     - rotor angle 2 pi (c / 16 + f / 8), where c is the tone's channel and f = w' / N taken into [-0.5, 0.5)
+   * - ``frequency``
+     - optional, turns per converter sample, replaces the tone's frequency
+     - rotor angle
+   * - ``cycle``
+     - first cycle, lane 0
+     - n0 = 4 x ``cycle``
+   * - ``amplitude``
+     - peak amplitude in LSB
+     - \|z_0\|, rounded per part
+   * - ``phase``
+     - start phase in turns (default 0)
+     - angle of z_0
+   * - ``decay``
+     - magnitude of the rotor per converter sample, below 1 (default 0.999)
+     - round(32768 x ``decay`` x (cos, sin) of the rotor angle)
+   * - ``length``
+     - optional number of samples
+     - by default the smallest k with ``amplitude`` x ``decay``^k below 0.5, plus one
+   * - ``repeat``, ``every``
+     - optional, the same glitch ``repeat`` times, ``every`` cycles apart (a lasting level shift when ``every`` is 2N)
+     - one line per copy
+
+A glitch entry with ``sample`` instead of ``tone`` is the older real glitch, which the generator folds into ``noise.hex``.
+
+A case can also give each of the 16 channels its own complex gain G_c with ``channel_gains`` in its converter settings, 16 pairs [re, im] from channel 0 on, each of magnitude 1 or less. The generator turns them into 97 complex taps h[k] in units of 2^-14 and writes them as ``tap`` lines of ``converter.txt``. It shifts a low-pass prototype p to every channel centre and weights each copy with that channel's gain:
+
+* h[k] = round(2^14 x p[k] x sum over c of G_c x e^(j 2 pi c (k - 48) / 16)), for k = 0 to 96
+* p[k] = sinc((k - 48) / 16) / 16 x w[k], where w is the 97-point Kaiser window with beta 5.
+
+The prototype's cutoff lies halfway between two channel centres, and its response is flat within 0.2% up to 22.5 MHz from a centre. When taps are given, the converter model filters the delayed DAC samples before the gain above, so d is replaced by
+
+* f[n] = sat16(rnd(sum over k = 0..96 of h[k] x d[n - k], 14)), a complex product whose parts are rounded and saturated separately,
+
+where d[n - k] is the DAC sample at port index n - k - delay (zero for a negative index), and a saturated part of f also sets the over-range bit. The taps delay the signal by their centre, 48 samples, and with equal gains in every channel they reduce to that one tap. In the physical truth of ``windows.txt`` the model counts both ends of the taps as converter lags.
+
+To show that the gains reach the frames, the generator runs such a case a second time with the taps replaced by 48 more samples of converter delay. For every channel it divides the tone values of the clean frames by those of the second run and prints the measured gain next to the setting. It stops with an error when a channel is more than 0.05 off its setting or two channels are less than 0.1 apart. The tolerance covers tones of the neighbouring channels, which leak into a channel through the analysis bank with their own gain.
+
+Because the ADC port has no equivalent of the one-channel-sample loopback tap, a converter delay x aligns the reference in ADC mode when D = 43 + x / 8. The cases use x = (D - 43) x 8, counting the 48 samples of the taps in x where a case has them. D = 28 cannot be aligned in ADC mode, so ``delay_min`` runs with x = 0 and the reference 15 channel samples early, which changes nothing in the comparison with the model.
 
 AXI4-Stream sink
 ~~~~~~~~~~~~~~~~
@@ -114,6 +168,37 @@ Reset in mid-traffic
 
 A case with ``reset_cycle`` pulls ``rst_n`` low at the falling edge in that cycle and holds it for ``reset_length`` cycles (4 by default). Before the pulse the testbench replays the case's own stimulus from cycle 0, and frames that complete before the pulse are compared as usual. A transfer in progress is dropped with ``psel``, and a partial frame is discarded. After the pulse the cycle count, the APB schedule, the noise sequence, the ``tready`` pattern and the frame bookkeeping all restart at cycle 0, so the run after the reset must match a run from power-up exactly. The generator ignores both keys, so ``expected.txt`` already describes that run. A file ``reset.txt`` in the case directory (``<cycle> <length>``) can set the pulse instead of the JSON keys.
 
+PPS pulses
+~~~~~~~~~~
+
+``tb_top`` drives ``pps`` from ``pps.txt`` in the case directory, one pulse a line as ``<cycle> <width>``. The port is high from the listed cycle for ``width`` cycles, driven after the rising edge that starts the cycle like every other input. It is low while the block is in reset, and after a reset in mid-traffic the pulses start again from cycle 0 with the rest of the stimulus. Without the file ``pps`` stays low.
+
+The generator writes ``pps.txt`` from the case's ``pps`` object, which can list single pulses and a pulse train. Pulses must not touch, and the generator stops when two of them do.
+
+.. list-table:: PPS fields of a case
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``pulses``
+     - list of ``{"cycle", "width"}`` objects (width 1 when absent)
+   * - ``train``
+     - ``first``, ``period`` and ``count`` of a regular train, with ``width``, ``jitter`` (largest offset in cycles, drawn uniformly from the case's seed), ``missing`` (numbers of the pulses left out, from 0) and ``runts`` (pulse number to width)
+
+Two chips on one PPS
+~~~~~~~~~~~~~~~~~~~~
+
+``make pps-two-chips`` runs ``tb_two_chips`` with two reduced builds of ``tbx_top`` on one clock. Chip B leaves reset 1, 2 and 3 cycles after chip A, in three runs. Each chip sits in its own ``tb_chip``, which numbers its own cycles, replays the bus program from its own reset, ties the ADC port to zero for digital loopback, holds ``tready`` high, and compares every frame with the model. Both chips see one ``pps`` wire, driven from chip A's ``pps.txt``, so chip B sees each pulse 1 to 3 cycles earlier on its own count.
+
+``dv/model/gen_two_chips.py`` writes chip A's files from ``pps_two_chips.json`` and chip B's from the same case with every pulse moved by the skew, and stops unless the model gives both chips the same frames. The bench then checks that the DAC words of both chips agree in every cycle in which both are out of reset, that some of them are not zero, and that both chips send the same number of frames, byte for byte equal. Its files are listed in ``dv/tb/two_chips.f``.
+
+Random start
+~~~~~~~~~~~~
+
+``make case-random-<name>.<seed>`` runs a 64-tone case with every flop and memory word inside ``tbx_top`` started from a random two-state value drawn from the seed. ``make case-random-<name>`` takes the seed from ``SEED`` (1 by default). Reset then clears the control state as usual, and a datapath flop that is read before it is written carries its random value into a frame, where the frame check reports the mismatch. ``rst_n`` falls 1 ns after time zero, so the asynchronous reset sees an edge from any start. The generated files of a run go to ``<build>/random/seed<seed>/<name>``.
+
+``make test-random`` runs the cases below with seeds 1 and 2 (``RANDOM_SEEDS``), and ``make test`` runs the same list after the other tests. The list takes one case for each input select, the converter features, starts, stops, restarts, reset in mid-traffic, the first cycle, clipping and an output stall, rather than every case, to keep CI within its time: ``loopback_basic``, ``adc_converter_loop``, ``channel_gain_adc``, ``sum_injection_events``, ``reset_mid_traffic``, ``first_cycle_access``, ``start_stop``, ``restart_offsets``, ``long_stall_drops``, ``clip_in_phase``, ``frontend_freeze_readback``, ``landing_swap_n_adc`` and ``output_latency``. Set ``RANDOM_CASES`` to run others. A case that fails only from a random start points to state that is read, or checked by an assertion, before reset or the datapath has written it. Such a case is listed in ``dv/known_issues.txt`` with its seed until the design is fixed. A random-start run of a case whose ``case-<name>`` line is in that list counts as known for the same reason.
+
 Top-level tests
 ---------------
 
@@ -130,6 +215,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      -
    * - ``adc_converter_loop``
      - ADC mode through an 80-sample converter delay with unequal I and Q gain and noise, DC removal and I/Q correction, D = 53
+     -
+   * - ``channel_gain_adc``
+     - ADC mode with a different complex gain in each channel's band, a 32-sample converter delay plus the taps' 48 and noise, D = 53. The generator measures all 16 gains in the frames
      -
    * - ``sum_injection_events``
      - SUM mode with noise, two glitches and overloads, one on the last ADC sample of a window's support and one on the first sample after it, so one window boundary is flagged on both sides and the other on one side only
@@ -167,6 +255,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``first_cycle_access``
      - transfers from cycle 0, a commit during the clear pass, a start deferred to index 64, a table read held by the clear pass, and a restart that lands the pending change with one epoch increment
      - R2
+   * - ``start_early_status``
+     - a start in cycle 8 after reset, with ``STATUS`` read every few dozen cycles while the sequencer's stop count could still be running from reset, so a stop count left over from reset shows as a wrong state
+     -
    * - ``reset_mid_traffic``
      - a reset pulse while frames are being sent, after which the run equals a run from power-up
      -
@@ -200,11 +291,151 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``noise_floor``
      - 1,024 tones free of odd-harmonic collisions through the 15th, digital loopback plus white ADC noise in SUM mode, N = 1,040, 64 windows
      -
+   * - ``pps_first_cycle``
+     - a pulse from cycle 0, already high when PPS is enabled by a write in cycle 0, which is not a pulse, the reset values of the PPS page, rejected PPS writes (settings while enabled, low bits of T, ARM with DISARM, a read-only register), unmapped page addresses, and a counter clear
+     - S1
+   * - ``pps_runts``
+     - two runts, each counted in its first low cycle and followed by a miss with the lock kept, and a start armed before a runt that the next pulse of valid width takes
+     - R4
+   * - ``pps_width_edges``
+     - a pulse one cycle shorter than W (a runt) and one of exactly W (qualified), a pulse that begins before the load and would be decided after it (dropped, not counted), a pulse being measured when PPS is disabled (dropped) whose remainder at the re-enable is no pulse, and W = 0 with one-cycle pulses
+     - R4
+   * - ``pps_early_outside``
+     - a pulse 100 cycles early and one in the middle of a period, both counted as outside, then a pulse 40 cycles early (inside the tolerance) and a start taken by a later pulse, with ``PPS_CAPTURE_LO`` read after each qualified pulse
+     - R4
+   * - ``pps_missing_pulse``
+     - one missing pulse, after which the window moves on by one period and the next pulse qualifies and takes a start armed before the miss
+     - R4
+   * - ``pps_jitter``
+     - a train with up to 15 cycles of jitter (60 counter units against a tolerance of 200), every pulse qualifying before and after the load
+     - R4
+   * - ``pps_reacquire``
+     - a miss limit of 2. Two misses return the qualifier to acquiring, an off-grid train then locks it and takes the armed start
+     - R4
+   * - ``pps_load_far_back``
+     - a first PPS start that loads the counter near 2^63, then a second one, taken while windows run, that loads it to 16. The pulses after each load qualify, and rejected ``PPS_LOAD_LO`` writes (low bits set, or while armed) leave T unchanged
+     - S5
+   * - ``pps_start_parity``
+     - PPS starts while windows run. The first load changes C mod 8 while a finished window is still in the loop, the second changes only the parity while a completed window's flags are open. Every window in flight is discarded and counted in ``ABORTS``, the open window carries the reconfiguration flag, and no frame mixes the two phases
+     - S2
+   * - ``pps_swap_n_start``
+     - a swap, a new N and a PPS start in one window while windows run, the change landing at the PPS start with one epoch increment, then a swap committed after a second load, too late for its PPS start, landing at the next boundary
+     -
+   * - ``pps_reset_armed``
+     - a reset while windows run and a PPS start is armed, after which the replayed run arms again and equals a run from power-up
+     -
+   * - ``pps_requests_meet``
+     - the PPS rows of the requests that meet: a STOP that cancels an armed start, an ARM and a DISARM in the deciding cycle, an armed start kept while PPS is disabled, a ``DELAY`` write while armed and idle, a commit whose staging pass spans the load and lands at the PPS start, a pulse between the load and the PPS start (outside), and a STOP before the PPS start, whose window then ends at its first boundary
+     - S5
+   * - ``pps_two_chips``
+     - the case of ``make pps-two-chips`` on one chip: lock, arm and a PPS start with a load that changes C mod 8
+     - R7
+   * - ``sweep_r6_1024``
+     - a sweep of eight steps and a return at 1,024 tones, N = 1,024 and K = 1. Every step lands on the next window start while the host writes the shadow bank every 2 cycles, ``SWEEP_STATUS``, ``EPOCH`` and ``ERROR`` are read in every window, and the written bank is then swapped in. Run on the product build
+     - R6
+   * - ``sweep_k3_hold``
+     - K = 3 with a negative step. Each step is staged right after the previous landing and held to its third window start, the sweep holds its last step, the host writes the shadow bank and reads the active bank between passes, and a headroom write lands with the last step under one epoch increment
+     - R6
+   * - ``sweep_return``
+     - K = 2 with the return action, whose last step restores the table words with sweep index 0 and ends the sweep
+     -
+   * - ``sweep_wrap``
+     - table words near and above N with offsets that carry them past N, then a second sweep whose offset takes every word below zero
+     -
+   * - ``sweep_stop_staging``
+     - a sweep STOP and later an engine stop, each in the middle of a step's staging pass. The step never lands, the tones keep the last landed step, and the next start from idle lands nothing
+     -
+   * - ``sweep_stop_armed``
+     - a sweep STOP in the cycle that arms a step, which then lands as an ordinary change while a commit is rejected, and a STOP one cycle before arming, which abandons the step
+     - R6
+   * - ``sweep_commit_rejected``
+     - ``COMMIT``, GO, ``SWEEP_K``, ``SWEEP_COUNT``, ``SWEEP_CONTROL`` and ``SWEEP_STATUS`` requests during a sweep with their error bits and rule order, accepted ``N_NEXT``, sweep register and shadow-bank writes, a rejected active-bank write, and a commit after the sweep that lands with sweep index 0
+     -
+   * - ``sweep_restart``
+     - a restart that is the K-th start after a landing lands the armed step on time, and a restart before the next step is armed makes it land one start late and sets the late flag until the next GO
+     - R6
+   * - ``sweep_corners``
+     - with K = 2 a restart right after a landing reaches the count before the staging pass completes, so the step is armed at completion and lands at a second restart. A step armed before an engine stop does not land at the stop boundary, keeps ``COMMIT`` and GO rejected while idle, and lands at the next start from idle
+     - R6
+   * - ``sweep_random_mix``
+     - two sweeps with steps, K and end actions drawn from a fixed seed, mixed with restarts, settings writes while running, shadow-bank writes, rejected commits and GOs, an engine stop and a start, with ``SWEEP_STATUS``, ``EPOCH`` and ``STATUS`` read throughout
+     -
+   * - ``settings_headroom_running``
+     - ``HEADROOM`` written while windows run. Each write lands at the first start it is decided for with a new epoch, writes join pending settings until the start's channel sample, a write in either cycle of that channel sample waits for the next start, and a write while stopping lands at the next start from idle. Both windows around each landing are flagged
+     -
+   * - ``settings_select_running``
+     - the input select switched from loopback to ADC, SUM and back while windows run, with the ADC path aligned at D = 44, and an overload in a loopback window (not captured) and in a SUM window (flagged)
+     -
+   * - ``settings_dc_running``
+     - DC enable, freeze, shift and disable written while windows run in ADC mode with the estimate read while frozen, then writes while idle after a stop, which apply from the next channel sample without a new epoch
+     -
+   * - ``settings_idle_edge``
+     - a front-end write in the last channel sample of stopping is held until the next start, one in the first idle channel sample applies at once, and the DC estimate frozen by a second idle write is read back and used by the next windows
+     -
+   * - ``settings_iq_running``
+     - I/Q gain and phase written in one window land together, then the enable, then writes in both cycles of a start's channel sample, in ADC mode at D = 60
+     -
+   * - ``monitor_glitch_substitute``
+     - ADC mode with noise and tone glitches on four tones, the monitor enabled with substitution. Flagged records carry the glitch and substituted bits and the tone's means, and ``GLITCHES`` is read, cleared and read again
+     -
+   * - ``monitor_glitch_flag_only``
+     - the same glitches with substitution off, so flagged records keep their values and carry the glitch bit alone, and ``GLITCHES`` is read
+     -
+   * - ``monitor_level_shift``
+     - a lasting level shift on tone 20 (the same glitch at the start of 14 consecutive windows) with R = 3. The tone is flagged and substituted twice, restarts with the glitch and warm-up bits, warms up and then passes the shifted values unflagged, and the end of the shift restarts it again
+     - S3
+   * - ``monitor_epoch_drop``
+     - a restart while a stall holds the last frame of epoch 1 in the FIFO, so the first frame of epoch 2 is dropped and ``DROPS`` reads 1. Every tone must warm up again at the next frame
+     - S4
+   * - ``monitor_reset_mid_traffic``
+     - a reset pulse in the middle of a frame with the monitor enabled, the monitor registers read in the first cycle after power-up and after the reset (``MON_CONTROL`` reads zero again), and a tone glitch in the run after the reset
+     -
+   * - ``monitor_registers``
+     - the monitor page from cycle 0: reset values, ``MON_SETTINGS`` with k = 0 or W = 0 rejected with ``VALUE_REJECTED`` and left unchanged, undefined bits ignored, unmapped and misaligned offsets of the page rejected with ``ADDRESS``, a ``GLITCHES`` clear, and the monitor disabled for two frames in digital loopback and enabled again, after which every tone warms up
+     -
+
+Every ``GLITCHES`` read in these cases is checked against the model, which counts one event for every flagged record of every frame that reaches the monitor. A dropped frame never reaches it. The model leaves a read unchecked when it falls within 100 cycles of the span in which a frame with glitches may pass the monitor. Monitor settings must be written where the model knows which frame they start at, and the generator stops when a write falls inside the span in which a frame's first record may enter the monitor.
+
+Quality monitor unit
+--------------------
+
+``make unit-qmon`` drives ``tbx_qmon`` on its own ports at T = 64 (``CFG_SMALL``), one record a cycle, from vectors that ``dv/unit/qmon/gen_vectors.py`` writes with the model's monitor. The testbench compares every output record with the model in order, all fields of the record, checks that each record leaves exactly 10 cycles after it enters, and counts the glitch events. ``out.valid`` and the glitch event must be low in reset. A reset in mid-traffic starts a new segment, in which the model starts again from reset. The records still in the pipeline when the reset falls (at most 10) may be lost, and every record sent before them must match.
+
+The vectors hold 170 frames. Each tone has its own mean and Gaussian noise (σ from 2 to 2^22 LSB), with spikes of 3 to 30 σ on some records and a level shift on ten tones. Tone 0 is constant, tone 1 has σ = 2^29 and tone 2 sits at the ends of the 32-bit range, so the difference saturates and the variance reaches 2^58 and more. Some frames carry window flags and some records the saturation bit. The epoch changes five times, twice in consecutive frames. The settings change between frames, among them substitution off, k = 1, 3 and 15, shifts of 0, 1, 8 and 15, W = 1 and 255, R = 0, 1 and 255, and a disabled stretch of three frames. Every fifth frame has other settings on all its records after the first, which the monitor must ignore. Gaps between frames run from 0 to 16 cycles, including odd gaps below 9, which make a write-back wait for its bank. A reset of 3 cycles cuts frame 120 after 30 records, and the next frame starts in the first cycle after the reset.
+
+Glitch target
+~~~~~~~~~~~~~
+
+``make glitch-target`` runs the same testbench over 200,000 records (3,125 frames of 64 tones, seed 2027) and then scores the flags that the simulator sent. It fails when any record differs from the model or when a figure misses its target. Both figures are printed for the model and for the simulator, with every missed glitch.
+
+.. list-table:: Glitch target stimulus
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - settings
+     - enabled with substitution, k = 5, s_m = 4, s_v = 4, W = 64, R = 8 (the reset values of ``MON_SETTINGS``)
+   * - records
+     - per-tone mean, uniform in ±2^24 for I and Q, plus Gaussian noise of σ = 4,096 LSB on each part, rounded. One epoch, no window flags, gaps of 0 to 9 cycles between frames
+   * - glitch
+     - an excess A x 0.5^j (cos φ, sin φ) on the tone's record j frames after the start, rounded per part, as long as either part is not zero. φ is uniform and A is log-uniform from 3 σ to 40 σ
+   * - peak
+     - max(\|excess of I\|, \|excess of Q\|) of the first record, in units of σ
+   * - spacing
+     - on every tone, the first glitch 84 to 283 frames after the start, and each next one 100 to 199 frames after the previous
+   * - glitch record
+     - every record with a non-zero excess
+   * - flagged glitch
+     - its first record carries the glitch bit
+   * - clean record
+     - no excess, and no warm-up bit in the model's output for it
+
+The targets are at least 99% of the glitches with a peak above 8 σ flagged, and at most 0.1% of the clean records flagged. The run holds 1,291 glitches, 756 of them above 8 σ, and 174,311 clean records.
 
 Cover points
 ------------
 
-``tb_cover.sv`` holds the cover points below. The simulator that runs ``make test`` counts no coverage, so they are counted in a Verilator build of the same testbench with user coverage enabled, which also gives line and branch coverage of the RTL.
+``tb_cover.sv`` holds the cover points below. The simulator that runs ``make test`` counts no coverage, so they are counted in a Verilator build of the same testbench with user coverage enabled, which also gives line and branch coverage of the RTL. That build starts every variable from a random value instead of zero (unique initial values, drawn at run time from the fixed seed ``COV_SEED``, 1 by default), so the coverage runs are random-start runs too.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -242,6 +473,12 @@ Targets
    * - noise floor within 1.5 dB of the float64 chain
      - ``noise_floor`` writes ``received.txt``, which ``dv/model/noise_floor.py --frames`` scores
      - ``make noise-floor``, part of ``make test``
+   * - at k = 5, 99% of glitches above 8 σ flagged and at most 0.1% of clean records
+     - 200,000 records through ``tbx_qmon``, scored by ``dv/unit/qmon/score_glitches.py`` from the simulator's flags
+     - ``make glitch-target``, part of ``make test``
+   * - the same frames from a random start of every flop and memory word
+     - the random-start list, seeds 1 and 2
+     - ``make test-random``, part of ``make test``
    * - 90% of RTL lines and branches, and every cover point
      - every unit testbench and every 64-tone case, built with Verilator coverage
      - ``make coverage``
@@ -254,7 +491,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds one-line faults in the RTL. ``scripts/draw_mutants.py`` draws their lines with ``shuf`` from every unit, splits them between control and datapath lines by keyword, and gives each line the first operator of a fixed list that applies (an inverted comparison, a loosened or tightened bound, a swapped logic or arithmetic operator, a flipped constant or a removed negation). The table was committed before any run. ``make mutants`` applies each fault to a copy of the tree, checks that both builds still compile, and runs the fault's test, which must fail. A fault that the compiler refuses does not count and leaves the table, and later draws only add rows.
 
-The first draw had 30 rows. Four of them did not compile (three part-selects and one index moved outside their arrays) and left the table, and four further draws added six rows, so the table holds 32 faults, 17 on control lines and 15 on datapath lines.
+The first draw had 30 rows. Four of them did not compile (three part-selects and one index moved outside their arrays) and left the table, and four further draws added six rows, which made 32. When the timing work rewrote two of their lines (M16 in ``tbx_demod_acc``, M23 in ``tbx_adcfe``), those rows left the table because their lines are gone. ``scripts/follow_mutants.py`` moves the line numbers of the other rows along with edits, and rows whose lines moved into ``tbx_table`` and ``tbx_counters`` follow them there. Three later draws (``--since``) added four rows each on lines that the monitor, PPS and sweep work added, half on control lines, each with a test of its feature (``unit-qmon``, ``cases-monitor``, ``cases-pps``, ``cases-sweep`` and ``cases-settings`` run every top-level case of a feature). Two of them needed another test: M43, a sequencer line that only the sweep counts, runs ``cases-sweep``, and M41, a reset value of the stop count, runs ``case-start_early_status``, which was written for it. The table holds 42 faults, 23 on control lines and 19 on datapath lines.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -262,18 +499,53 @@ The first draw had 30 rows. Four of them did not compile (three part-selects and
    * - Outcome
      - Faults
    * - caught by its test
-     - 27
+     - 36
    * - proved equivalent to the design by eqy (``scripts/prove_mutant.py``)
-     - 3 (M04, M12, M34)
+     - 4 (M04, M12, M34, M45)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
 
-The equivalence proofs are run by hand, because each takes minutes, and ``dv/mutants/equivalent.txt`` records them. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+The equivalence proofs are run by hand, because each takes minutes, and ``dv/mutants/equivalent.txt`` records them. All four were run again on the current design. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+
+Continuous integration
+----------------------
+
+CI runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` one after the other, each in its own make call. It prints each target's wall time as the target ends and the six times again at the end, and it stops at the first target that fails. The six must finish within half an hour on a machine with 2 cores.
+
+The times below come from one CI run on an 8-core machine that other jobs kept at a load of about 12, and from ``make test`` and ``make coverage`` alone on 2 of its cores. Lint, synthesis read, the proofs and the mutants run one job at a time, so their 8-core times stand for 2 cores too.
+
+.. list-table:: Wall time per target
+   :header-rows: 1
+
+   * - Target
+     - 8 cores, shared
+     - 2 cores
+   * - ``lint``
+     - 36 s
+     - not run
+   * - ``test``
+     - 227 s
+     - 249 s
+   * - ``elab``
+     - 6 s
+     - not run
+   * - ``coverage``
+     - 493 s
+     - 528 s
+   * - ``formal``
+     - 244 s
+     - not run
+   * - ``mutants``
+     - 251 s for the 18 faults whose lines were found
+     - not run
+
+The CI run took 1,342 s in all, with 312 s for ``test`` while every 64-tone case still ran from a random start. The other 14 faults of the table did not run, because their lines had moved in ``tbx_regs`` and ``tbx_time``, so ``make mutants`` failed and a full run will take longer.
 
 Not checked yet
 ---------------
 
 * A write with ``pstrb`` not all ones inside a running case, because the case format has no field for it. The closing transfers check it once per run.
 * A csum clip at the top level. At 64 tones a channel holds 4 tones, whose sum cannot reach 16 bits, so ``clip_in_phase`` reaches synthesis clips only. The synthesis unit testbench covers csum clips at 1,024 tones.
-* PPS, sweeps, the quality monitor's statistics and two instances sharing one PPS, which are not built yet.
-* Tone flag bits 4 to 6, which the model leaves at zero.
+* The DAC words and the clip counts in the 48 channel samples after a counter load, which the datapath chapter leaves open, and DC tracking across a load. The PPS cases run in digital loopback with DC removal disabled.
+* A pulse that begins in the cycle in which ``PPS_CONFIG`` enables PPS, and counter reads within 5 cycles of a PPS event, which the model leaves unchecked.
+* A monitor settings write while frames flow at the top level, because the model cannot tell which frame it starts at. The unit testbench covers the rule.

@@ -4,9 +4,14 @@ rtl/tbx_ram_sp.sv
 rtl/tbx_reset_sync.sv
 rtl/tbx_desc_fifo.sv
 rtl/tbx_stage.sv
+rtl/tbx_sweep.sv
+rtl/tbx_settings.sv
 rtl/tbx_mon_regs.sv
 rtl/tbx_pps_regs.sv
+rtl/tbx_counters.sv
+rtl/tbx_table.sv
 rtl/tbx_regs.sv
+rtl/tbx_pps.sv
 rtl/tbx_time.sv
 rtl/tbx_cordic.sv
 rtl/tbx_tone_lane.sv

@@ -67,6 +67,9 @@ package tbx_pkg;
   localparam int unsigned START_GUARD = 2;
   localparam int unsigned STAGE_PIPE = 40;
 
+  // Output path timing in cycles
+  localparam int unsigned LAT_QMON = 10;
+
   // Flag byte
   localparam int unsigned FLAG_OVERRANGE = 0;
   localparam int unsigned FLAG_CLIP = 1;
@@ -220,6 +223,52 @@ package tbx_pkg;
     logic [TIME_BITS-1:0]   count;
   } time_rsp_t;
 
+  // Sweep sequencer interface
+  typedef struct packed {
+    logic                   go;
+    logic                   stop;
+    logic [SWEEP_BITS-1:0]  step;
+    logic [SWEEP_BITS-1:0]  windows;
+    logic [SWEEP_BITS-1:0]  steps;
+    logic                   end_return;
+    logic [WINDOW_BITS-1:0] n;
+    logic                   win_start;
+    logic                   landed;
+    logic                   staged;
+  } sweep_req_t;
+
+  typedef struct packed {
+    logic                   running;
+    logic                   pass;
+    logic                   cancel;
+    logic                   hold;
+    logic [WINDOW_BITS-1:0] offset;
+    logic [SWEEP_BITS-1:0]  index;
+    logic                   late;
+  } sweep_rsp_t;
+
+  // Settings interface
+  typedef struct packed {
+    logic                     write_headroom;
+    logic                     write_control;
+    logic                     write_gain;
+    logic                     write_phase;
+    logic [HEADROOM_BITS-1:0] headroom;
+    fe_cfg_t                  fields;
+    seq_state_e               state;
+    logic                     landed;
+    logic                     cs_first;
+    logic [DELAY_BITS-1:0]    delay;
+  } settings_req_t;
+
+  typedef struct packed {
+    logic [HEADROOM_BITS-1:0] headroom_written;
+    fe_cfg_t                  fe_written;
+    logic                     pending;
+    logic [HEADROOM_BITS-1:0] headroom;
+    fe_cfg_t                  fe_cfg;
+  } settings_rsp_t;
+
   typedef struct packed {
     logic  push;
     desc_t desc;
@@ -235,6 +284,15 @@ package tbx_pkg;
     logic frame;
     logic saturated;
   } events_t;
+
+  // Event counter access from the register file
+  typedef struct packed {
+    logic       write;
+    logic [2:0] index;
+    events_t    events;
+  } counter_req_t;
+
+  typedef struct packed {logic [31:0] value;} counter_rsp_t;
 
   // APB4 slave
   typedef struct packed {
@@ -299,6 +357,7 @@ package tbx_pkg;
   localparam int unsigned ERR_DELAY = 4;
   localparam int unsigned ERR_VALUE = 5;
   localparam int unsigned ERR_ADDRESS = 6;
+  localparam int unsigned ERR_SWEEP = 7;
 
   // Register page of a unit, answered in the access cycle
   localparam int unsigned PAGE_OFFSET_BITS = 7;
@@ -346,12 +405,17 @@ package tbx_pkg;
     logic [TIME_BITS-1:0] capture;
     logic                 qualified;
     logic                 runt;
-    logic                 early;
+    logic                 outside;
     logic                 missing;
-    logic                 discard;
+    logic                 reacquire;
   } pps_status_t;
 
-  typedef struct packed {logic discard;} time_flush_t;
+  // Counter load: discard the windows in flight, then ignore the sideband for a while
+  typedef struct packed {
+    logic load;
+    logic discard;
+    logic hold;
+  } time_flush_t;
 
   // Frame length in beats
   function automatic int unsigned frame_beats(int unsigned tones);

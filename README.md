@@ -1,10 +1,10 @@
 # Tabuaeran-FMUX
 
-Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of superconducting resonators, written in SystemVerilog. It drives up to 1,024 tones through a 16-channel, 2x-oversampled synthesis filter bank at 450 MHz (four converter samples per cycle), takes the returning signal through the matching analysis bank, demodulates every tone by the sign bits of its own generator, and sends one CRC-protected frame of I, Q and flags per window on AXI4-Stream. You control it over APB4.
+Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of superconducting resonators, written in SystemVerilog. It drives up to 1,024 tones through a 16-channel, 2x-oversampled synthesis filter bank at 450 MHz (four converter samples per cycle), takes the returning signal through the matching analysis bank, demodulates every tone by the sign bits of its own generator, judges every tone's output against its own running statistics, and sends one CRC-protected frame of I, Q and flags per window on AXI4-Stream. You control it over APB4, and a PPS input starts several chips on the same sample.
 
 ```
- APB4 --> tbx_regs (registers, tone table, staging) ------------+
-          tbx_time (sample counter, window sequencer) ---+       |
+ APB4 --> tbx_regs (registers, tone table, staging, sweep) -----+
+ PPS  --> tbx_time (sample counter, PPS, window sequencer) +     |
                                                          v       v
  tbx_tone --> tbx_csum --> tbx_synth --+--> DAC port
     |                                  | loopback tap
@@ -14,7 +14,7 @@ Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of sup
  tbx_demod <-------------------------------------------+
     | double-buffered result buffer
     v
- tbx_qmon --> tbx_pkt (frame, CRC-32, one-frame FIFO) --> AXI4-Stream
+ tbx_qmon (running mean and variance, k-sigma flags) --> tbx_pkt (frame, CRC-32, one-frame FIFO) --> AXI4-Stream
 ```
 
 ## Features
@@ -25,6 +25,10 @@ Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of sup
 - Sign demodulators with 32-bit saturating accumulators, a reference delay of 28 to 255 channel samples, window flags for over-range, clip and reconfiguration, and a double-buffered result buffer.
 - Frames with sequence number, epoch, timestamp and CRC-32; a one-frame FIFO that drops whole frames and counts them.
 - Two-bank tone table with staging, landings on one window boundary in both paths, epochs, and rejection of illegal requests with `pslverr` and sticky error bits.
+- A sweep sequencer that steps every frequency word by a signed step every K windows, each step landing on exactly its K-th window start, then holds or returns.
+- Headroom and front-end settings written while windows run are held and land at the next window start with a new epoch, so every window they reach is flagged.
+- A quality monitor with per-tone running mean and variance in SRAM, a k-sigma decision without square root or divide, warm-up, substitution by the mean, restart after consecutive flags or a new epoch, and a glitch counter.
+- PPS qualification (minimum width, period and tolerance, missing pulses, re-acquisition, capture) and a start armed on a qualified pulse that loads the sample counter, so chips fed the same PPS and program drive the same samples cycle by cycle.
 - A register header for software in `sw/tbx_regs.h`.
 
 ## Documents
@@ -42,10 +46,10 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator -Wall and slang on both builds |
-| `test` | the model's own tests, every unit testbench, every top-level case at 64 tones, and the output-path and noise-floor targets at 1,024 tones |
+| `test` | the model's own tests, every unit testbench, every top-level case at 64 tones, the two-chip PPS test, the glitch target, 13 cases from a random start on two seeds, and the output-path, sweep and noise-floor cases at 1,024 tones, several at a time |
 | `elab` | synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `coverage` | the same testbenches built with Verilator coverage, checked for 90% of RTL lines and branches and every cover point |
-| `formal` | SymbiYosys proofs of the FIFOs, hand-offs and sequencer (`doc/formal.rst`) |
+| `formal` | SymbiYosys proofs of the FIFOs, hand-offs, sequencer and PPS qualifier (`doc/formal.rst`) |
 | `mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test |
 
 The file lists are `rtl/tbx.f` (1,024 tones) and `rtl/tbx_small.f` (64 tones). The tools that run each step, and their versions, are listed in `tools/README.rst`.
@@ -59,20 +63,25 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Noise floor, 1,024 tones, N = 1,040, 64 windows | every tone within 1.5 dB of the float64 model | 0 tones outside; median excess 0.09 dB, worst 0.56 dB | `make noise-floor` |
-| Output path, 1,024 tones, N = 1,024, 50% ready | no frame lost, last beat within 3,000 cycles of the window end | 21 frames, none lost; worst 1,769 cycles from the demodulators' window end and 2,279 from the generator's (D = 255) | `make product-case-output_latency_1024` |
-| Glitch monitor | 99% of glitches above 8 sigma flagged, at most 0.1% of clean samples | not measured: the monitor's statistics are not built | none |
+| Output path, 1,024 tones, N = 1,024, 50% ready | no frame lost, last beat within 3,000 cycles of the window end | 21 frames, none lost; worst 1,777 cycles from the demodulators' window end and 2,287 from the generator's (D = 255) | `make product-case-output_latency_1024` |
+| Glitch monitor, k = 5, 200,000 seeded Gaussian samples | at least 99% of glitches peaking above 8 sigma flagged, at most 0.1% of clean samples flagged | 756 of 756 glitches above 8 sigma flagged (100%); 5 of 174,311 clean samples flagged (0.0029%); every record bit-exact with the model | `make glitch-target` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | 100.0% of lines, 99.8% of branches, 12 of 12 cover points | `make coverage` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 27 of 32 caught, 3 proved equivalent, 2 waived | `make mutants` |
-| Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 25.1 ps (`tbx_anly`, WC), worst hold slack 0.6 ps (`tbx_anly`, BC) | `make pnr` |
-| Full-size synthesis at the slow corner | 450 MHz | 1,670,803 cells; the timing report before any repair shows -129.9 ps (an adder tree in `tbx_anly`), the synthesis layout estimate +21 ps | `make synth` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.7% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values | `make coverage` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 36 of 42 caught, 4 proved equivalent, 2 waived | `make mutants` |
+| Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 25.1 ps (`tbx_anly`, WC), worst hold slack 0.6 ps (`tbx_anly`, BC) | `make pnr`, on the design before this release's additions |
+| Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | missed: 1,024 tones (1,762,480 cells) −173.6 ps from the APB address into the sweep and staging registers; 64 tones −19.2 ps from the channel-sample phase into the synthesis products; the synthesis estimate of the layout meets the clock in both (+22 ps, +45 ps) | `make synth` |
 
 ## Known issues
 
-- PPS qualification and the aligned start are not built, so the `pps` port is unused. The rules are specified in the datapath chapter.
-- The sweep sequencer is not built, and the sweep index in every frame is zero.
-- The quality monitor's running statistics are not built. The monitor merges the window and saturation flags, and the glitch, substitution and warm-up bits are zero. The glitch-monitor target is therefore not met.
-- Headroom and front-end settings written while windows run take effect at an index the specification does not fix, and the windows they touch are not flagged.
+- The 64-tone layout, its equivalence checks and the gate-level run in `doc/implementation.rst` were measured on the design before the monitor statistics, PPS alignment, the sweep sequencer, the settings landing and this round of timing work. They have not been rerun on the current design.
+- The synthesis timing report misses 450 MHz after two rounds of pipelining: by 173.6 ps in the 1,024-tone build (APB address decode into the sweep and staging registers) and by 19.2 ps in the 64-tone build (the channel-sample phase into the synthesis products). `doc/implementation.rst` names the paths and the changes that would remove them.
+- The 1,024-tone build is synthesized and timed but not laid out, so full-size closure rests on the synthesis timing report.
+- After a PPS start the counter holds the load time W + 3 cycles after the pulse, so the next pulse arrives 4(W + 3) counter units before its expected time. Keep the tolerance at or above 4(W + 3), as the reset values do, or every later pulse is counted as outside.
+- At a PPS load that changes the channel-sample phase, the DC estimate takes one update from a channel sample of the wrong length, and the DAC words of the next 48 channel samples are not specified.
 - The window flags cover every affected sample only when the reference delay is within 8 channel samples of the loop's actual delay.
-- The 1,024-tone build is synthesized and timed but not laid out. Its timing report before repair misses 450 MHz by up to 130 ps on adder trees in `tbx_anly`, `tbx_synth` and `tbx_demod_acc`, so full-size closure is not shown.
+- Monitor settings written while frames flow are checked bit for bit only by the monitor's unit testbench. The top-level model cannot tell which frame such a write reaches, so the top-level cases write them between frames.
+- The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
+- The monitor statistics, PPS alignment, the sweep and the settings landing have had no separate review by engineers outside their design. Their review cases are in `doc/design_review.rst`.
+- The equivalence proofs of surviving mutants are run by hand (`scripts/prove_mutant.py`), not by CI.
+- Code repeated where one piece could serve: the split adder-tree helpers of `tbx_anly` and `tbx_synth` (same shape, other widths), the saturating event counters of `tbx_regs`, `tbx_pps_regs` and `tbx_mon_regs`, the counter-load detectors of the unit assertions, the settle counter of `tbx_csum` and `tbx_synth`, the clamp function of `tbx_adcfe` and `tbx_anly`, and the macro simulation models.
 - Layout runs unit by unit, so timing across unit borders rests on the port budgets of the constraint file. The equivalence checks of the 64-tone netlists pass with the clock and reset glitch rule off.
