@@ -500,12 +500,12 @@ The first draw had 30 rows. Four of them did not compile (three part-selects and
      - Faults
    * - caught by its test
      - 36
-   * - proved equivalent to the design by eqy (``scripts/prove_mutant.py``)
+   * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
      - 4 (M04, M12, M34, M45)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
 
-The equivalence proofs are run by hand, because each takes minutes, and ``dv/mutants/equivalent.txt`` records them. All four were run again on the current design. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+The equivalence proofs are run by hand, because each takes minutes, and ``dv/mutants/equivalent.txt`` records them. All four were run again on the current design. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
 
 Continuous integration
 ----------------------

@@ -21,7 +21,12 @@ def main():
 
     rows = {row["id"]: row for row in load_rows(args.table)}
     row = rows[args.mutant]
-    config = pathlib.Path("dv/mutants/equivalence") / f"{args.mutant}.eqy"
+    folder = pathlib.Path("dv/mutants/equivalence")
+    config = folder / f"{args.mutant}.eqy"
+    # A unit too small for partitions is proved as a miter of both copies instead
+    miter = (folder / f"{args.mutant}.sby").exists()
+    if miter:
+        config = folder / f"{args.mutant}.sby"
     work = args.work / args.mutant
     if work.exists():
         shutil.rmtree(work)
@@ -32,10 +37,17 @@ def main():
         print(f"{args.mutant}: line {row['file']}:{row['line']} no longer holds the mutated text")
         return 1
     shutil.copy2(config, work / config.name)
+    if miter:
+        # Rename the mutated module so that both copies can sit in one design
+        mutated = work / "gate" / row["file"]
+        module = pathlib.Path(row["file"]).stem
+        mutated.write_text(mutated.read_text().replace(f"module {module}", f"module {module}_gate", 1))
+        shutil.copy2(folder / f"{args.mutant}_miter.sv", work / f"{args.mutant}_miter.sv")
 
     print(f"{args.mutant}: proving {row['file']}:{row['line']} equivalent ({row['old']} -> {row['new']})", flush=True)
     try:
-        result = subprocess.run(["eqy", "-f", config.name], cwd=work, timeout=args.timeout)
+        command = ["sby", "-f", config.name] if miter else ["eqy", "-f", config.name]
+        result = subprocess.run(command, cwd=work, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         print(f"{args.mutant}: no answer within {args.timeout} s, so not proved")
         return 1
