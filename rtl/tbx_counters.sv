@@ -12,23 +12,20 @@ module tbx_counters
     output rsp_t rsp
 );
 
-  localparam int unsigned COUNTERS = $bits(req.events);
-  localparam int unsigned INDEX_BITS = $bits(req.index);
-  localparam int unsigned COUNTER_BITS = $bits(rsp.value);
+  localparam int unsigned COUNTERS = $bits(events_t);
 
-  logic [COUNTER_BITS-1:0] counter       [COUNTERS];
-  logic [    COUNTERS-1:0] event_bits;
-  logic [  INDEX_BITS-1:0] counter_index;
-  logic [COUNTER_BITS-1:0] counter_value;
+  logic [        31:0] counter       [COUNTERS];
+  logic [COUNTERS-1:0] event_bits;
+  logic [         2:0] counter_index;
+  logic [        31:0] counter_value;
 
   assign counter_index = req.index;
-  assign event_bits    = req.events;
 
   // Select the counter to read
   always_comb begin
     counter_value = '0;
     for (int index = 0; index < COUNTERS; index++) begin
-      if (counter_index == INDEX_BITS'(index)) begin
+      if (counter_index == 3'(index)) begin
         counter_value = counter[index];
       end
     end
@@ -38,12 +35,22 @@ module tbx_counters
 
   // Count events
   // A clearing write and an event in the same cycle leave the count at one.
+  assign event_bits = {
+    req.events.saturated,
+    req.events.frame,
+    req.events.win_abort,
+    req.events.drop,
+    req.events.overrange,
+    req.events.synth_clip,
+    req.events.csum_clip
+  };
+
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter[index] <= '0;
-      end else if (req.write && counter_index == INDEX_BITS'(index)) begin
-        counter[index] <= COUNTER_BITS'(event_bits[index]);
+      end else if (req.write && counter_index == 3'(index)) begin
+        counter[index] <= 32'(event_bits[index]);
       end else if (event_bits[index] && counter[index] != '1) begin
         counter[index] <= counter[index] + 1'b1;
       end
@@ -59,7 +66,7 @@ module tbx_counters
   for (genvar index = 0; index < COUNTERS; index++) begin : g_check
     a_counter_holds_full :
     assert property (@(posedge clk) disable iff (checks_off)
-        (counter[index] == '1 && !(req.write && counter_index == INDEX_BITS'(index)))
+        (counter[index] == '1 && !(req.write && counter_index == 3'(index)))
         |=> counter[index] == '1)
     else $error("tbx_counters: counter %0d wrapped", index);
   end

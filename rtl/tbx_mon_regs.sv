@@ -38,22 +38,13 @@ module tbx_mon_regs
   localparam logic [COUNT_BITS-1:0] WARMUP_INIT = 8'd64;
   localparam logic [COUNT_BITS-1:0] RESTART_INIT = 8'd8;
 
-  // Glitch counter of the page
-  typedef struct packed {
-    logic       write;
-    logic [0:0] index;
-    logic [0:0] events;
-  } glitch_counter_req_t;
-
   logic                         write;
   logic                         settings_legal;
   logic                         write_control;
   logic                         write_settings;
   logic                         write_glitches;
   logic     [APB_DATA_BITS-1:0] settings_word;
-  logic     [ COUNTER_BITS-1:0] glitch_count;
-  glitch_counter_req_t          counter_req;
-  counter_rsp_t                 counter_rsp;
+  logic     [ COUNTER_BITS-1:0] glitches_q;
   mon_cfg_t                     cfg_q;
 
   assign write = req.access && req.write;
@@ -87,7 +78,7 @@ module tbx_mon_regs
           end
         end
         OFFSET_GLITCHES: begin
-          rsp.rdata = glitch_count;
+          rsp.rdata = glitches_q;
           write_glitches = write;
         end
         default: rsp.fail[ERR_ADDRESS] = 1'b1;
@@ -123,21 +114,16 @@ module tbx_mon_regs
   assign mon_cfg = cfg_q;
 
   // Count glitches
-  assign counter_req.write  = write_glitches;
-  assign counter_req.index  = '0;
-  assign counter_req.events = mon_events.glitch;
-
-  tbx_counters #(
-      .req_t(glitch_counter_req_t),
-      .rsp_t(counter_rsp_t)
-  ) u_counters (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (counter_req),
-      .rsp  (counter_rsp)
-  );
-
-  assign glitch_count = counter_rsp.value;
+  // A clearing write and an event in the same cycle leave the count at one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      glitches_q <= '0;
+    end else if (write_glitches) begin
+      glitches_q <= COUNTER_BITS'(mon_events.glitch);
+    end else if (mon_events.glitch && glitches_q != '1) begin
+      glitches_q <= glitches_q + 1'b1;
+    end
+  end
 
 `ifndef SYNTHESIS
   logic checks_off;

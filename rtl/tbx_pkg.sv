@@ -285,13 +285,11 @@ package tbx_pkg;
     logic saturated;
   } events_t;
 
-  // Event counter access from the register file, events in counter order
-  localparam int unsigned EVENT_COUNTERS = $bits(events_t);
-
+  // Event counter access from the register file
   typedef struct packed {
-    logic                      write;
-    logic [2:0]                index;
-    logic [EVENT_COUNTERS-1:0] events;
+    logic       write;
+    logic [2:0] index;
+    events_t    events;
   } counter_req_t;
 
   typedef struct packed {logic [31:0] value;} counter_rsp_t;

@@ -48,13 +48,6 @@ module tbx_pps_regs
   localparam logic [PERIOD_BITS-1:0] PERIOD_INIT = PERIOD_BITS'(1_800_000_000);
   localparam logic [TOLERANCE_BITS-1:0] TOLERANCE_INIT = TOLERANCE_BITS'(1_800);
 
-  // Event counters of the page
-  typedef struct packed {
-    logic                write;
-    logic [2:0]          index;
-    logic [COUNTERS-1:0] events;
-  } pps_counter_req_t;
-
   logic                      read;
   logic [ APB_DATA_BITS-1:0] wdata;
   logic [               2:0] counter_index;
@@ -83,8 +76,8 @@ module tbx_pps_regs
   logic [TOLERANCE_BITS-1:0] tolerance;
   logic [     TIME_BITS-1:0] load_time;
   logic [ APB_DATA_BITS-1:0] capture_high;
-  pps_counter_req_t          counter_req;
-  counter_rsp_t              counter_rsp;
+  logic [ APB_DATA_BITS-1:0] counter          [COUNTERS];
+  logic [      COUNTERS-1:0] event_bits;
 
   // Decode the access
   assign read = req.access && !req.write;
@@ -92,6 +85,15 @@ module tbx_pps_regs
   assign counter_index = 3'((req.offset - OFFSET_COUNTERS) >> 2);
   assign counter_hit = (req.offset >= OFFSET_COUNTERS)
       && (req.offset < OFFSET_COUNTERS + PAGE_OFFSET_BITS'(4 * COUNTERS));
+
+  always_comb begin
+    counter_value = '0;
+    for (int index = 0; index < COUNTERS; index++) begin
+      if (counter_index == 3'(index)) begin
+        counter_value = counter[index];
+      end
+    end
+  end
 
   // Answer the access
   always_comb begin
@@ -217,9 +219,8 @@ module tbx_pps_regs
   end
 
   // Count events
-  assign counter_req.write  = req.access && write_counter;
-  assign counter_req.index  = counter_index;
-  assign counter_req.events = {
+  // A clearing write and an event in the same cycle leave the count at one.
+  assign event_bits = {
     pps_status.reacquire,
     pps_status.missing,
     pps_status.outside,
@@ -227,17 +228,17 @@ module tbx_pps_regs
     pps_status.qualified
   };
 
-  tbx_counters #(
-      .req_t(pps_counter_req_t),
-      .rsp_t(counter_rsp_t)
-  ) u_counters (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (counter_req),
-      .rsp  (counter_rsp)
-  );
-
-  assign counter_value = counter_rsp.value;
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter[index] <= '0;
+      end else if (req.access && write_counter && counter_index == 3'(index)) begin
+        counter[index] <= APB_DATA_BITS'(event_bits[index]);
+      end else if (event_bits[index] && counter[index] != '1) begin
+        counter[index] <= counter[index] + 1'b1;
+      end
+    end
+  end
 
   // Settings and commands to the sequencer
   always_comb begin

@@ -582,15 +582,7 @@ module tbx_regs
   // Count events
   assign counter_req.write  = complete && write_counter;
   assign counter_req.index  = counter_index;
-  assign counter_req.events = {
-    events.saturated,
-    events.frame,
-    events.win_abort,
-    events.drop,
-    events.overrange,
-    events.synth_clip,
-    events.csum_clip
-  };
+  assign counter_req.events = events;
 
   tbx_counters #(
       .req_t(counter_req_t),
