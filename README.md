@@ -84,6 +84,7 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 - The monitor statistics, PPS alignment, the sweep and the settings landing have had no separate review by engineers outside their design. Their review cases are in `doc/design_review.rst`.
 - Four assertions that check the monitor's pipelined arithmetic against the formulas written whole fire in the coverage build's simulator, although every record there matches the model, so that build leaves them out. The difference between the two simulators has not been found. The test targets run them.
 - The register file `tbx_regs` still holds about 610 lines of logic after the tone table and the counters moved out, a little over the team's guide of 600.
+- The register file's wait proof takes 136 s to 225 s of its 240 s limit, depending on the machine's load, so a small change to the register file can push it over.
 - The equivalence proofs of surviving mutants are run by hand (`scripts/prove_mutant.py`), not by CI.
 - Code repeated where one piece could serve: the split adder-tree helpers of `tbx_anly` and `tbx_synth` (same shape, other widths), the saturating event counters of `tbx_regs`, `tbx_pps_regs` and `tbx_mon_regs`, the counter-load detectors of the unit assertions, the settle counter of `tbx_csum` and `tbx_synth`, the clamp function of `tbx_adcfe` and `tbx_anly`, and the macro simulation models.
 - Layout runs unit by unit, so timing across unit borders rests on the port budgets of the constraint file. The equivalence checks of the 64-tone netlists pass with the clock and reset glitch rule off.
