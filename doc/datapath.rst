@@ -307,7 +307,7 @@ Armed start
 The armed start is taken by the first pulse that qualifies in a cycle t_d after the cycle of the ARM, unless a DISARM or a STOP completes in cycle t_d. From t_d + 1 the engine counts as running, and the start stays armed in ``PPS_STATUS`` until the load, so a later DISARM does nothing. Then:
 
 * The generator presents every generator index whose first cycle is t_d + 2 or earlier in both its cycles, with its markers and descriptor as usual. From cycle t_d + 3 it presents nothing, so the lanes give zero. A landing, a settings landing or a sweep step due at a start that is therefore never presented stays pending.
-* In cycle t_L = t_d + 4 the counter holds C = T0. T0 is a multiple of 16, so t_L is the first cycle of channel sample m0 = T0 / 8, and m0 is even. E = T0 + Tp from t_L on.
+* In cycle t_L = t_d + 4 the counter holds C = T0. T0 is a multiple of 16, so t_L is the first cycle of channel sample m0 = T0 / 8, and m0 is even. On the new scale the start pulse began at P0 = T0 - 4(W + 3), the value that C would have had in cycle t_p, and E = P0 + Tp from t_L on. A pulse that begins exactly one period after the start pulse therefore lands on E, whatever W is. ``PPS_CAPTURE`` keeps the start pulse's time on the old scale.
 * The first window starts at generator index s0 = m0 + 64, with timestamp T0 + 512 and start alone in its sideband, as a start from idle. The epoch increments there. By then every pipeline between the lanes and the demodulators holds the zeros of idle lanes.
 * The PPS start is a window start for every other rule. A change, settings or a sweep step lands at it when its decision index (on the new scale for cycles from t_L on) is s0 or earlier, so a staging pass that completes in channel sample s0 - 4 or earlier lands there.
 * ``CONTROL.START`` and ARM are rejected from t_d + 1 until the marker of the PPS start has left the reference delay, which is from channel sample s0 + D + 3 on, as after any start.
@@ -321,8 +321,10 @@ When the load changes C mod 8, the channel sample that ends at t_L lasts one cyc
 * Every window whose descriptor was recorded before t_L and whose finish or abort has not reached the demodulators before t_L is discarded. It receives no sequence number and its descriptor is dropped. ``ABORTS`` counts each such window, one per cycle from t_L + 1.
 * The demodulators ignore the whole sideband (finish, start, abort and clip) at demodulator indices m0 to m0 + D + 31 on the new scale. This covers every marker still in the tone pipeline and the reference delay, and the clip bits of the banks' transient.
 * A completed window whose flags are still open at t_L carries the reconfiguration flag. Windows whose finish reached the demodulators before t_L are otherwise unaffected.
-* The DAC words up to channel sample m0 + 47, and the csum and synth clip events counted in that time, carry the old samples through the changed phase and are not specified. From channel sample m0 + 48 the DAC port carries zero until the first window's samples, which appear from C = T0 + 8 x 81. Chips fed the same PPS, program and ADC samples therefore drive the same DAC words and send the same frames from there on, whichever cycle their resets were released in.
-* At a load that changes C mod 8, the front end's DC estimate takes one update from a channel sample of the wrong length. Keep DC removal disabled or frozen across a PPS start when you need the exact values of the model.
+* The datapath settles again after the load as it does after reset. From cycle t_L until the first cycle of channel sample m0 + 64 the DAC port drives zero and no csum or synth clip event is counted, so the old samples still in the channel sums and the synthesis bank never reach the port. The DAC port then carries the zeros of the idle lanes until the first window's samples, which appear from C = T0 + 8 x 81. A clip event whose counting cycle (see Channel sum and Synthesis bank) comes before t_L is counted as usual.
+* The front end skips the DC update of the channel sample that contains cycle t_L - 1, whatever its length, so a channel sample shortened by the load never reaches the estimate. Channel sample m0 is corrected with the estimate that corrected that channel sample, and the updates go on from m0 as usual.
+
+Chips fed the same PPS, program and ADC samples therefore drive the same DAC words from cycle t_L on, whichever cycle their resets were released in, and send the same frames when their DC estimates agree at the load (DC removal disabled, or frozen at the same value).
 
 Descriptors are recorded in the second cycle of their start's channel sample, so a start whose first cycle is t_d + 2 has its descriptor recorded in cycle t_d + 3, before the load.
 
@@ -334,7 +336,7 @@ The monitor sits between the result buffers and the output path. It takes one to
 Settings
 ~~~~~~~~
 
-The settings are enable, substitute, k (1 to 15), the mean shift s_m (0 to 15), the variance shift s_v (0 to 15), the warm-up length W (1 to 255) and the restart count R (0 to 255, where 0 never restarts). The interface chapter gives their registers and reset values. The monitor samples them in the cycle in which the first record of a frame enters it and uses them for the whole frame. A register write that completes in cycle c applies to every frame whose first record enters the monitor in cycle c + 1 or later, so a write while frames flow applies from the next frame. Write the settings while the engine is idle if you need to know which frame they start at.
+The settings are enable, substitute, k (1 to 15), the mean shift s_m (0 to 15), the variance shift s_v (0 to 15), the warm-up length W (1 to 255) and the restart count R (0 to 255, where 0 never restarts). The interface chapter gives their registers and reset values. The monitor samples them in the cycle in which the first record of a frame enters it and uses them for the whole frame. Records enter the monitor in the cycle in which they leave the result buffer. A register write that completes in cycle c applies to every frame whose first record leaves the result buffer in cycle c + 1 or later, and to no frame before it, so a write while frames flow switches the monitor once, at a frame boundary, and the frame in progress keeps the old settings. The write does not wait for a frame, and the output port shows no sign of the switch, so write the settings while the engine is idle if you need to know from outside which frame they start at.
 
 Tone state
 ~~~~~~~~~~

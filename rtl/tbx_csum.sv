@@ -70,7 +70,7 @@ module tbx_csum
   logic settled;
   logic tick_unused;
 
-  assign tick_unused = ^{tick.count, tick.parity};
+  assign tick_unused = ^{tick.count, tick.parity, tick.load, tick.settled};
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     // Add groups of four lanes

@@ -338,7 +338,7 @@ module tbx_demod
     end
   end
 
-  assign tick_unused = ^{tick.count, tick.parity};
+  assign tick_unused = ^{tick.count, tick.parity, tick.load, tick.settled};
 
   a_marker_needs_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n) step && ends |-> desc_count != '0)

@@ -66,6 +66,7 @@ package tbx_pkg;
   localparam int unsigned COMMAND_LEAD = 4;
   localparam int unsigned START_GUARD = 2;
   localparam int unsigned STAGE_PIPE = 40;
+  localparam int unsigned SETTLE_SAMPLES = 64;
 
   // Output path timing in cycles
   localparam int unsigned LAT_QMON = 10;
@@ -121,10 +122,14 @@ package tbx_pkg;
   } sideband_t;
 
   // Time base, registered in tbx_time
+  // load marks the first cycle on a loaded count, and settled is low for the first
+  // SETTLE_SAMPLES channel samples after reset and after every load
   typedef struct packed {
     logic [TIME_BITS-1:0] count;
     logic                 cs_first;
     logic                 parity;
+    logic                 load;
+    logic                 settled;
   } tick_t;
 
   // Generator control for the index of the current channel sample

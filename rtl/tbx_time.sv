@@ -43,6 +43,9 @@ module tbx_time
   localparam int unsigned LOAD_STEPS = 3;
   localparam int unsigned HOLD_SPAN = 32;
   localparam int unsigned HOLD_BITS = 9;
+  localparam int unsigned SETTLE_CYCLES = 2 * SETTLE_SAMPLES;
+  localparam int unsigned SETTLE_BITS = $clog2(SETTLE_CYCLES);
+  localparam logic [SETTLE_BITS-1:0] SETTLE_LAST = SETTLE_BITS'(SETTLE_CYCLES - 1);
   localparam logic [PPS_WAIT_BITS-1:0] PPS_PLAN_WAIT = PPS_WAIT_BITS'(PPS_START_LEAD - PLAN_LEAD);
   localparam logic [GUARD_BITS-1:0] GUARD_AFTER_LOAD =
       GUARD_BITS'(PPS_START_LEAD + START_GUARD + 1);
@@ -132,6 +135,9 @@ module tbx_time
   logic                                pps_plan_now;
   logic                                flush_discard;
   logic        [        HOLD_BITS-1:0] flush_left;
+  logic                                loaded;
+  logic        [      SETTLE_BITS-1:0] settle_count;
+  logic                                settled;
 
   // Presented state
   logic        [       EPOCH_BITS-1:0] epoch;
@@ -181,6 +187,26 @@ module tbx_time
   assign tick.count    = {count_high, count_low};
   assign tick.cs_first = cs_first;
   assign tick.parity   = parity;
+  assign tick.load     = loaded;
+  assign tick.settled  = settled;
+
+  // Count out the settling time after reset and after a load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded       <= 1'b0;
+      settle_count <= '0;
+      settled      <= 1'b0;
+    end else begin
+      loaded <= load_go;
+      if (load_go) begin
+        settle_count <= '0;
+        settled      <= 1'b0;
+      end else if (!settled) begin
+        settle_count <= settle_count + 1'b1;
+        settled      <= settle_count == SETTLE_LAST;
+      end
+    end
+  end
 
   // Gather commands and the rise of change_ready
   assign ready_rise = req.change_ready && !ready_seen;
