@@ -153,10 +153,10 @@ def generate(case_path, out_dir, quiet=False):
     maybe = [entry for entry in model.completed if entry["output"] == "uncertain" and not entry.get("unpredictable")]
     with open(os.path.join(out_dir, "expected.txt"), "w") as handle:
         for entry in sent:
-            handle.write(f"{entry['window'].sequence} {entry['frame'].hex()}\n")
+            handle.write(f"{entry['window'].sequence} {entry.get('frame_text') or entry['frame'].hex()}\n")
     with open(os.path.join(out_dir, "maybe.txt"), "w") as handle:
         for entry in maybe:
-            handle.write(f"{entry['window'].sequence} {entry['frame'].hex()}\n")
+            handle.write(f"{entry['window'].sequence} {entry.get('frame_text') or entry['frame'].hex()}\n")
     with open(os.path.join(out_dir, "windows.txt"), "w") as handle:
         for entry in model.completed:
             window = entry["window"]

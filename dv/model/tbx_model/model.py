@@ -6,7 +6,7 @@ import numpy as np
 from . import datapath
 from .control import COUNTERS, Control
 from .fixed import cordic_lut, crc32, load_prototype
-from .monitor import QualityMonitor
+from .monitor import QualityMonitor, candidate_settings, observed_writes, open_frame_text
 from .noise import converter_noise, glitch_samples, tone_glitches
 
 INT32_MIN = -(1 << 31)
@@ -338,6 +338,8 @@ class BlockModel:
         the monitor state is unknown, so later frames with the monitor enabled are left unchecked."""
         quality = QualityMonitor(self.tones)
         self.glitch_spans = []
+        self.monitor_open_from = 1 << 62
+        observed = observed_writes(self.control.accesses)
         unknown_after = None
         for entry in self.completed:
             if entry["output"] == "dropped":
@@ -345,8 +347,17 @@ class BlockModel:
             window = entry["window"]
             low = 2 * (entry["end"] + FLAG_SETTLE) - 4
             high = entry["monitor_by"]
-            settings = monitor_settings(self.control.monitor_changes, low, high, window.sequence)
             flags = entry["flags"] | (entry["saturated"].astype(np.int64) << 3)
+
+            # Leave the records to the run from the first frame that an observed write may reach
+            if observed:
+                candidates = candidate_settings(self.control.monitor_changes, low, high, window.sequence, observed)
+                if len(candidates) > 1 or unknown_after is not None:
+                    self.monitor_open_from = min(self.monitor_open_from, low)
+                if self.monitor_open_from <= low:
+                    entry["frame_text"] = open_frame_text(entry["frame"], flags, candidates)
+                    continue
+            settings = monitor_settings(self.control.monitor_changes, low, high, window.sequence)
             values_i, values_q, merged, events = quality.frame(window.epoch, entry["i"], entry["q"], flags, settings)
             if settings.enable and unknown_after is not None:
                 entry["output"] = "uncertain"
@@ -400,6 +411,8 @@ class BlockModel:
             certain = certain and not any(count and low - guard <= edge <= high + guard
                                           for low, high, count in self.glitch_spans for edge in edges)
         if name == "DROPS" and cycle + guard >= self.drops_open_from:
+            certain = False
+        if name == "GLITCHES" and cycle + guard >= self.monitor_open_from:
             certain = False
         count = int(((events > start) & (events <= cycle)).sum())
         return min(count, 0xFFFFFFFF), certain

@@ -13,6 +13,11 @@ COUNT_MAX = 255
 CONTROL_RESET = 0
 SETTINGS_RESET = 0x08400445
 SETTINGS_MASK = 0xFFFF0FFF
+CONTROL_ADDRESS = 0x100
+SETTINGS_ADDRESS = 0x104
+OBSERVED = "observed"
+RECORDS_OFFSET = 32
+RECORD_BYTES = 9
 
 
 @dataclass(frozen=True)
@@ -34,6 +39,48 @@ class Settings:
 def settings_rejected(value):
     """A MON_SETTINGS write with k = 0 or W = 0 is rejected."""
     return value & 15 == 0 or (value >> 16) & 255 == 0
+
+
+def observed_writes(accesses):
+    """Completion cycles of the monitor writes marked "from_frame": "observed" in their case. The frame such a
+    write reaches is taken from the run, so it may fall while frames can enter the monitor."""
+    return {access.cycle + 1 for access in accesses
+            if access.write and access.address in (CONTROL_ADDRESS, SETTINGS_ADDRESS)
+            and access.source.get("from_frame") == OBSERVED}
+
+
+def candidate_settings(changes, low, high, sequence, observed):
+    """Every setting of a frame whose first record enters the monitor in a cycle from low to high. changes
+    holds (completion cycle, settings) in order, and only a write in observed may complete inside that range."""
+    candidates = [changes[0][1]]
+    for cycle, value in changes:
+        if cycle < low:
+            candidates = [value]
+        elif cycle < high:
+            if cycle not in observed:
+                raise ValueError(f"monitor settings written in cycle {cycle}, while frame {sequence} may enter "
+                                 f"the monitor (cycles {low} to {high})")
+            candidates.append(value)
+    return candidates
+
+
+def open_frame_text(frame, flags, candidates):
+    """Hex text of a frame whose monitor settings or state the model cannot know, with x for every digit
+    that depends on them: the CRC, bits 4 to 7 of each usable record's flag byte, and its I and Q when a
+    candidate substitutes."""
+    if not any(settings.enable for settings in candidates):
+        return frame.hex()
+    substitute = any(settings.enable and settings.substitute for settings in candidates)
+    text = list(frame.hex())
+    for tone, value in enumerate(flags):
+        if int(value) & UNUSABLE:
+            continue
+        first = 2 * (RECORDS_OFFSET + RECORD_BYTES * tone)
+        if substitute:
+            text[first:first + 16] = "x" * 16
+        text[first + 16] = "x"
+    text[-8:] = "x" * 8
+    return "".join(text)
 
 
 def sat32(value):
