@@ -32,6 +32,8 @@ module tb_frame_check #(
   longint  previous;
   int      matched;
   int      ignored;
+  int      open_frames;
+  int      open_digits;
   bit      drops_checked;
   int      capture;
 
@@ -91,6 +93,27 @@ module tb_frame_check #(
     $display("tb_frame_check: %0d expected and %0d optional frames up to sequence number %0d, %0d windows",
              expected.num(), optional.num(), last_expected, windows.num());
   end
+
+  // Take one expected byte and the bits it fixes
+  // An x digit leaves its four bits to the post-run check of a case whose
+  // records depend on the frame that a monitor write reached.
+  function automatic void expected_byte(string text, int index, output logic [7:0] value, output logic [7:0] care,
+                                        output int open);
+    value = 8'h00;
+    care = 8'h00;
+    open = 0;
+    for (int d = 0; d < 2; d++) begin
+      byte ch = text.getc(2 * index + d);
+      value = value << 4;
+      care = care << 4;
+      if (ch == "x") begin
+        open++;
+      end else begin
+        value[3:0] = 4'(hex_digit(ch));
+        care[3:0] = 4'hF;
+      end
+    end
+  endfunction
 
   // Report a fault
   function automatic void fault(string message);
@@ -159,14 +182,23 @@ module tb_frame_check #(
     end else begin
       string text = expected.exists(sequence_number) ? expected[sequence_number] : optional[sequence_number];
       int    differences = 0;
+      int    unchecked = 0;
       for (int i = 0; i < FRAME_BYTES; i++) begin
-        logic [7:0] value = 8'(parse_hex(text.substr(2 * i, 2 * i + 1)));
-        if (value !== frame_bytes[i]) begin
+        logic [7:0] value;
+        logic [7:0] care;
+        int         open;
+        expected_byte(text, i, value, care, open);
+        unchecked += open;
+        if (((value ^ frame_bytes[i]) & care) !== 8'h00) begin
           if (differences < MISMATCH_PRINTS)
-            $display("ERROR tb_frame_check: %s byte %0d: expected 0x%02h, seen 0x%02h",
-                     tag, i, value, frame_bytes[i]);
+            $display("ERROR tb_frame_check: %s byte %0d: expected 0x%02h under mask 0x%02h, seen 0x%02h",
+                     tag, i, value, care, frame_bytes[i]);
           differences++;
         end
+      end
+      if (unchecked > 0) begin
+        open_frames++;
+        open_digits += unchecked;
       end
       if (differences > 0) fault($sformatf("%s: %0d bytes differ from the model", tag, differences));
       else matched++;
@@ -210,6 +242,9 @@ module tb_frame_check #(
         fault($sformatf("frame %0d expected but not received", sequence_number));
     $display("tb_frame_check: %0d frames matched the model, %0d received past the expected ones",
              matched, ignored);
+    if (open_frames > 0)
+      $display("tb_frame_check: %0d of them with %0d hex digits left open, which only the post-run check judges",
+               open_frames, open_digits);
   endtask
 
   always @(posedge clk) begin
@@ -221,6 +256,8 @@ module tb_frame_check #(
       previous = -1;
       matched = 0;
       ignored = 0;
+      open_frames = 0;
+      open_digits = 0;
       drops_checked = 0;
     end else begin
       if (frame_strobe) check_frame();

@@ -328,6 +328,55 @@ module tb_top;
     .frame_flags  (frame_bytes[20])
   );
 
+  // Log monitor entries and completed writes
+  // A case that writes monitor settings while frames flow is judged after the
+  // run from these cycles: each frame's first and last record as they leave
+  // the result buffer into the monitor, and each write as it completes. The
+  // probe reads an internal stream, so a netlist run must define
+  // TB_NO_RECORD_PROBE.
+  int     records_log = 0;
+  int     writes_log = 0;
+  int     probed_records = 0;
+  int     probed_frames = 0;
+
+  initial begin
+    automatic string dir = case_dir();
+    string path;
+    if (!$value$plusargs("writes_out=%s", path)) path = {dir, "/writes.txt"};
+    writes_log = $fopen(path, "w");
+    if (writes_log == 0) $fatal(1, "tb_top: cannot write %s", path);
+`ifndef TB_NO_RECORD_PROBE
+    if (!$value$plusargs("records_out=%s", path)) path = {dir, "/records.txt"};
+    records_log = $fopen(path, "w");
+    if (records_log == 0) $fatal(1, "tb_top: cannot write %s", path);
+`endif
+  end
+
+  always @(posedge clk) begin
+    if (active && final_segment && writes_log != 0 && psel && penable && pready === 1'b1 && pwrite)
+      $fwrite(writes_log, "%0d %04h %08h %h %0d\n", cycle, paddr, pwdata, pstrb, pslverr);
+  end
+
+`ifndef TB_NO_RECORD_PROBE
+  tbx_pkg::rec_t monitor_entry;
+  assign monitor_entry = dut.demod_rec;
+
+  always @(posedge clk) begin
+    if (!active) begin
+      probed_records <= 0;
+    end else if (final_segment && records_log != 0 && monitor_entry.valid === 1'b1) begin
+      if (monitor_entry.first) begin
+        $fwrite(records_log, "%0d first %0d %0d\n", cycle, monitor_entry.hdr.seq, monitor_entry.hdr.epoch);
+        probed_frames <= probed_frames + 1;
+      end
+      if (monitor_entry.last)
+        $fwrite(records_log, "%0d last %0d %0d\n", cycle, monitor_entry.hdr.seq,
+                monitor_entry.first ? 1 : probed_records + 1);
+      probed_records <= monitor_entry.last ? 0 : monitor_entry.first ? 1 : probed_records + 1;
+    end
+  end
+`endif
+
   // Check the ports held in reset
   // The check starts at the first rising edge after rst_n falls, so a block
   // whose internal reset acts on that edge is accepted.
@@ -364,6 +413,11 @@ module tb_top;
     wait (check_done && latency_done);
     @(posedge clk);
     $display("tb_top: %0d cycles, %0d transfers, %0d frames, %0d beats", cycle, apb_transfers, sink_frames, sink_beats);
+    if (records_log != 0) begin
+      $display("tb_top: %0d frames entered the monitor", probed_frames);
+      $fclose(records_log);
+    end
+    if (writes_log != 0) $fclose(writes_log);
     if (total_errors() != 0)
       $fatal(1, "tb_top: %0d faults in case %s (APB %0d, stream %0d, frames %0d, latency %0d, reset %0d)",
              total_errors(), name, apb_errors, sink_errors, check_errors, latency_errors, reset_errors);
