@@ -27,7 +27,7 @@ TOP_CASES := $(filter-out $(PRODUCT_CASES),$(CASES))
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --quiet-stats
 SLANG := slang --quiet
 
-.PHONY: help lint test test-random elab model-test noise-floor glitch-target mutants clean pps-two-chips
+.PHONY: help lint test test-random elab model-test noise-floor glitch-target mutants clean pps-two-chips monitor-switch
 
 help:
 	@echo "targets: lint test elab coverage formal mutants model-test noise-floor glitch-target unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
@@ -65,7 +65,7 @@ elab-small:
 test:
 	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt --logs $(BUILD)/logs model-test $(addprefix unit-,$(UNITS)) \
 	  $(addprefix case-,$(TOP_CASES)) pps-two-chips $(addprefix product-case-,$(filter-out noise_floor,$(PRODUCT_CASES))) noise-floor \
-	  glitch-target $(RANDOM_RUNS)
+	  glitch-target monitor-switch $(RANDOM_RUNS)
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
@@ -156,6 +156,17 @@ glitch-target:
 	$(PYTHON) dv/unit/qmon/gen_vectors.py --glitch-target --out $(BUILD)/glitch_target
 	$(SIM_RUN) -f dv/unit/qmon/files.f --top tb_qmon +vectors=$(BUILD)/glitch_target
 	$(PYTHON) dv/unit/qmon/score_glitches.py $(BUILD)/glitch_target
+
+# Monitor settings written while frames flow, judged after the run from the frames and the monitor's entries
+SWITCH_CASE := monitor_settings_flowing
+SWITCH_DIR := $(BUILD)/monitor_switch/$(SWITCH_CASE)
+
+monitor-switch:
+	@mkdir -p $(SWITCH_DIR)
+	@rm -f $(SWITCH_DIR)/received.txt $(SWITCH_DIR)/records.txt $(SWITCH_DIR)/writes.txt
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(SWITCH_CASE).json --out $(SWITCH_DIR)
+	$(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(SWITCH_DIR)
+	$(PYTHON) dv/model/check_monitor_switch.py dv/tests/cases/$(SWITCH_CASE).json $(SWITCH_DIR)
 
 clean:
 	rm -rf $(BUILD)

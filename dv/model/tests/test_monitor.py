@@ -1,4 +1,8 @@
 # Quality monitor arithmetic
+import copy
+import struct
+
+import check_monitor_switch as check
 import numpy as np
 
 from tbx_model.case import prepare_case
@@ -199,3 +203,153 @@ def test_frames_in_the_block_model():
     # the first frame is unusable (reconfiguration), then W = 2 warm-up frames, then clean frames
     assert flags[0] == [0] and flags[1] == [WARMING_UP] and flags[2] == [WARMING_UP]
     assert all(value == [0] for value in flags[3:])
+
+
+# Settings switch checker on frame streams made here
+SWITCH_TONES = 8
+SWITCH_FRAMES = 10
+SPACING = 200
+
+
+def switch_setup():
+    """Raw records, probe passages and two writes: the settings before the run, and a change that completes
+    in the fourth cycle of frame 4's records, so the rule puts it at frame 5."""
+    rng = np.random.default_rng(11)
+    means = rng.integers(-5000, 5000, (SWITCH_TONES, 2))
+    raw, passages = {}, []
+    for sequence in range(SWITCH_FRAMES):
+        noise = np.round(rng.normal(0, 40, (SWITCH_TONES, 2))).astype(int)
+        values = means + noise
+        header = struct.pack("<IIQHHBBH8x", sequence, 1, 512 * sequence, 1024, SWITCH_TONES, 0, 0, 0)
+        raw[sequence] = check.RawFrame(1, header, values[:, 0].tolist(), values[:, 1].tolist(), [0] * SWITCH_TONES)
+        first = 1000 + SPACING * sequence
+        passages.append(check.Passage(sequence, 1, first, first + SWITCH_TONES - 1, SWITCH_TONES))
+    writes = [check.Write(11, check.CONTROL_ADDRESS, 3, 0),
+              check.Write(13, check.SETTINGS_ADDRESS, 0x03020222, 0),
+              check.Write(passages[4].first + 3, check.SETTINGS_ADDRESS, 0x02020131, 0),
+              check.Write(passages[4].first + 5, check.CONTROL_ADDRESS, 1, 0)]
+    changes, _ = check.settings_changes(writes)
+    return raw, passages, changes
+
+
+def switched_stream(raw, changes, switches, mixed_frame=None, revert_frame=None):
+    """Frames as a monitor would send them when change n takes effect at frame switches[n]. A mixed frame
+    takes its even tones from the settings before the last change, and from revert_frame on the monitor goes
+    back to those settings."""
+    monitor = QualityMonitor(SWITCH_TONES)
+    received = {}
+    for sequence, frame in sorted(raw.items()):
+        applied = sum(1 for first in switches if first <= sequence)
+        if revert_frame is not None and sequence >= revert_frame:
+            applied -= 1
+        settings = check.settings_after(changes, applied)
+        if sequence == mixed_frame:
+            before = copy.deepcopy(monitor)
+            old = before.frame(frame.epoch, frame.i, frame.q, frame.flags, check.settings_after(changes, applied - 1))
+        out = monitor.frame(frame.epoch, frame.i, frame.q, frame.flags, settings)
+        if sequence == mixed_frame:
+            out = tuple([o if tone % 2 else b for tone, (o, b) in enumerate(zip(new, old_values))]
+                        for new, old_values in zip(out[:3], old[:3])) + (out[3],)
+        received[sequence] = check.frame_from_records(frame.header, *out[:3])
+    return received
+
+
+def judged(raw, passages, changes, received):
+    return check.judge(raw, passages, changes, received, SWITCH_TONES, say=lambda text: None)
+
+
+def test_switch_checker_accepts_the_rule():
+    print("switch checker: a stream that switches at the first frame after each write passes")
+    raw, passages, changes = switch_setup()
+    assert [change.number for change in changes] == [1, 2, 3, 4]
+    assert check.spec_frames(changes, passages) == [0, 0, 5, 5]
+    assert judged(raw, passages, changes, switched_stream(raw, changes, [0, 0, 5, 5])) == []
+
+
+def test_switch_checker_refuses_a_late_switch():
+    print("switch checker: a stream that switches one frame late is refused")
+    raw, passages, changes = switch_setup()
+    for switches in ([0, 0, 6, 6], [0, 0, 5, 6], [0, 0, 6, 7]):
+        problems = judged(raw, passages, changes, switched_stream(raw, changes, switches))
+        print(f"  switches {switches}: {problems}")
+        assert any("later than frame 5" in problem for problem in problems)
+
+
+def test_switch_checker_refuses_an_early_switch():
+    print("switch checker: a stream that switches the frame in progress is refused")
+    raw, passages, changes = switch_setup()
+    problems = judged(raw, passages, changes, switched_stream(raw, changes, [0, 0, 4, 4]))
+    print(f"  {problems}")
+    assert any("earlier than frame 5" in problem for problem in problems)
+
+
+def test_switch_checker_refuses_mixed_and_reverted_frames():
+    print("switch checker: a frame that mixes both settings, or a return to the old ones, is refused")
+    raw, passages, changes = switch_setup()
+    problems = judged(raw, passages, changes, switched_stream(raw, changes, [0, 0, 5, 5], mixed_frame=5))
+    print(f"  mixed: {problems}")
+    assert any("frame 5 " in problem and "matches no single setting" in problem for problem in problems)
+    assert any("mixes two settings" in problem and "write 4" in problem for problem in problems)
+    problems = judged(raw, passages, changes, switched_stream(raw, changes, [0, 0, 5, 5], revert_frame=7))
+    print(f"  reverted: {problems[:1]}")
+    assert problems and "frame 7 " in problems[0]
+
+
+def test_switch_checker_needs_the_probe_and_frames():
+    print("switch checker: no probe lines, no frames or a frame outside the probe is refused")
+    raw, passages, changes = switch_setup()
+    received = switched_stream(raw, changes, [0, 0, 5, 5])
+    assert "never fired" in judged(raw, [], changes, received)[0]
+    assert "no frame" in judged(raw, passages, changes, {})[0]
+    problems = judged(raw, passages[:3] + passages[4:], changes, received)
+    assert any("frame 3 was received but never entered the monitor" in problem for problem in problems)
+
+    # a frame that entered the monitor must arrive unless it is the last
+    del received[6]
+    assert any("frame 6 entered the monitor but was not received" in problem
+               for problem in judged(raw, passages, changes, received))
+
+
+def test_switch_checker_refuses_what_it_cannot_decide():
+    print("switch checker: a write that no frame can show is undecided, not passed")
+    raw, passages, changes = switch_setup()
+    writes = [check.Write(11, check.CONTROL_ADDRESS, 3, 0),
+              check.Write(passages[4].first + 3, check.SETTINGS_ADDRESS, 0x08400446, 0)]
+    changes, _ = check.settings_changes(writes)
+    received = switched_stream(raw, changes, [0, 5])
+    problems = judged(raw, passages, changes, received)
+    print(f"  {problems}")
+    assert any("cannot show that it reaches exactly frame 5" in problem for problem in problems)
+
+
+def test_open_frames_in_the_block_model():
+    print("monitor: a write marked observed may fall while a frame enters the monitor, and leaves its records open")
+    length = 1024
+    ops = [{"cycle": 10, "write": "N_NEXT", "data": length},
+           {"cycle": 12, "write": "FE_CONTROL", "data": 1},
+           {"cycle": 14, "write": "MON_SETTINGS", "data": "0x08020445"},
+           {"cycle": 16, "write": "MON_CONTROL", "data": 3},
+           {"cycle": 1000, "write": "COMMIT", "data": 3},
+           {"cycle": 1300, "write": "CONTROL", "data": 1}]
+    cycles = 1300 + 2 * length * 7 + 400
+
+    def run(extra):
+        case = prepare_case({"tones": 64, "cycles": cycles, "ops": ops + extra,
+                             "tone_set": {"kind": "random", "bank": 1, "amp": 2, "n": length}})
+        return BlockModel(case["tones"], case["cycles"], case["accesses"], case["converter"], progress=None).run()
+
+    entry = run([]).completed[3]
+    inside = 2 * (entry["end"] + 36) + 10
+    write = {"cycle": inside, "write": "MON_CONTROL", "data": 1}
+    try:
+        run([write])
+        raise AssertionError("a write inside the entry span was accepted without the mark")
+    except ValueError as error:
+        assert "while frame 3 may enter the monitor" in str(error)
+
+    model = run([dict(write, from_frame="observed")])
+    texts = [entry.get("frame_text") for entry in model.completed]
+    assert texts[:3] == [None, None, None]
+    assert all(text is not None and "x" in text for text in texts[3:])
+    assert texts[3][:64] == model.completed[3]["frame"][:32].hex()
+    assert texts[3][-8:] == "xxxxxxxx"
