@@ -27,6 +27,8 @@ The testbench files are listed in ``dv/tb/files.f``, with paths from the reposit
      - reset pulse in mid-traffic, see below
    * - ``+frames_out=FILE``
      - where received frames are written, by default ``DIR/received.txt``
+   * - ``+writes_out=FILE``, ``+records_out=FILE``
+     - where the logs of completed writes and of the monitor's frame entries are written, by default ``DIR/writes.txt`` and ``DIR/records.txt``
    * - ``+read_counters``
      - reads the counters of ``counters.txt`` again after the run
 
@@ -43,7 +45,7 @@ Every piece is a module with its own file in ``dv/tb``. The pieces share the cyc
    * - File
      - Job
    * - ``tb_top.sv``
-     - clock, reset, cycle numbering, the block, the pieces, a watchdog, port checks during reset and the closing report
+     - clock, reset, cycle numbering, the block, the pieces, a watchdog, port checks during reset, the logs of completed writes and monitor entries, and the closing report
    * - ``tb_apb.sv``
      - replays ``apb.txt``, checks ``pslverr`` and the masked read data, then runs the closing transfers
    * - ``tb_converter.sv``
@@ -155,6 +157,8 @@ Every received frame is written to ``received.txt`` in the layout of ``expected.
 #. The frame equals the line of ``expected.txt`` or ``maybe.txt`` with its sequence number. A mismatch prints the sequence number, the byte offsets and the expected and seen bytes.
 #. N and epoch in the header equal the model's window in ``windows.txt``, which fixes the N samples per tone and their epoch.
 #. No frame lacks a window flag whose truth column in ``windows.txt`` is set (over-range, clip, reconfiguration).
+
+A digit ``x`` in an expected frame is not compared. The generator writes it only for a case that leaves the frame of a monitor write to the run (see Monitor settings while frames flow), and the checker then prints how many frames and digits it left open.
 
 A frame whose sequence number is not in either file, but is no higher than the last one there, fails as unexpected. Frames above that number are ignored. At the end every frame of ``expected.txt`` must have arrived, while a frame of ``maybe.txt`` may be missing. When ``DROPS`` is read, the number of sequence numbers missing below the highest one received must be no more than ``DROPS``, and ``DROPS`` may exceed it only by the windows of ``windows.txt`` above that highest number.
 
@@ -393,8 +397,67 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``monitor_registers``
      - the monitor page from cycle 0: reset values, ``MON_SETTINGS`` with k = 0 or W = 0 rejected with ``VALUE_REJECTED`` and left unchanged, undefined bits ignored, unmapped and misaligned offsets of the page rejected with ``ADDRESS``, a ``GLITCHES`` clear, and the monitor disabled for two frames in digital loopback and enabled again, after which every tone warms up
      -
+   * - ``monitor_settings_flowing``
+     - monitor settings written while frames flow under 50% random ``tready``, in a frame's records, one cycle before and in the cycle of a first record, and during a long stall. ``case-monitor_settings_flowing`` checks what the model knows, and ``make monitor-switch`` checks that each write reaches exactly the first frame whose first record leaves the result buffer after it
+     -
 
-Every ``GLITCHES`` read in these cases is checked against the model, which counts one event for every flagged record of every frame that reaches the monitor. A dropped frame never reaches it. The model leaves a read unchecked when it falls within 100 cycles of the span in which a frame with glitches may pass the monitor. Monitor settings must be written where the model knows which frame they start at, and the generator stops when a write falls inside the span in which a frame's first record may enter the monitor.
+Every ``GLITCHES`` read in these cases is checked against the model, which counts one event for every flagged record of every frame that reaches the monitor. A dropped frame never reaches it. The model leaves a read unchecked when it falls within 100 cycles of the span in which a frame with glitches may pass the monitor. Monitor settings must be written where the model knows which frame they start at, and the generator stops when a write falls inside the span in which a frame's first record may enter the monitor, unless the write is marked as observed (below).
+
+Monitor settings while frames flow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make monitor-switch`` runs ``monitor_settings_flowing`` and then judges its records with ``dv/model/check_monitor_switch.py``. A write of ``MON_CONTROL`` or ``MON_SETTINGS`` that carries ``"from_frame": "observed"`` in its case may complete while frames flow. The model cannot know the frame it reaches, so from the first frame that such a write may reach, the generator writes the frames with an ``x`` for every digit that the monitor's settings or state decide: the CRC, bits 4 to 7 of every usable record's flag byte, and I and Q of every usable record when a setting the frame may use substitutes. The in-simulation check therefore compares the header, the trailer, the sequence, bits 0 to 3 of every flag byte, the unusable records, and I and Q while substitution is off.
+
+To find the frame that each write reaches, ``tb_top`` probes the record stream from the result buffer into the monitor (``demod_rec`` inside ``tbx_top``) and logs the cycle, sequence number and epoch of each frame's first record and the cycle and record count of its last one in ``records.txt``. It also logs every write as it completes (the cycle in which ``psel``, ``penable`` and ``pready`` are high) in ``writes.txt``. Only the timing comes from the probe, and every expected value comes from the model. A netlist run has no such stream, so it must define ``TB_NO_RECORD_PROBE``.
+
+After the run the checker runs the model without its monitor to get every window's records as they leave the demodulators. It then walks the frames that entered the monitor in order and keeps every switch sequence that explains them, in which each frame equals, record for record, the monitor's output under one setting, and each write once applied stays applied for every later frame, with the tone state that evolved under it. A write can only be placed at a frame still in the monitor when the write completes. The run fails when any of the following holds:
+
+#. The probe never fired, no frame was received, or a received frame never entered the monitor.
+#. A frame that entered the monitor was not received, other than the last ones of the run.
+#. The log of monitor writes differs from the case's transfers, or a header, trailer or CRC differs from the model.
+#. No switch sequence explains every frame. The report names the first such frame, how many records differ under each setting, and the tones that follow each setting when the frame mixes two.
+#. For an observed write, the switch sequences that remain place it at more than one frame, or at any frame other than the first whose first record leaves the result buffer in cycle c + 1 or later, where c is the cycle in which the write completes.
+#. No observed write completes while a frame's records leave the result buffer, or none completes inside an output stall of 1,000 cycles or more.
+
+A write that the case places outside every entry span is held to the frame the rule gives, and a write that leaves the settings unchanged is reported and not judged. The model's tests in ``dv/model/tests/test_monitor.py`` feed the checker frame streams that switch one frame late, one frame early, mix two settings within a frame, return to the old settings, or switch where no frame can show it, and every one of them must be refused.
+
+.. list-table:: Writes of ``monitor_settings_flowing``
+   :header-rows: 1
+
+   * - Write
+     - Settings after it
+     - Where it completes
+     - First frame
+   * - ``MON_SETTINGS`` 0x03030311
+     - k = 1, s_m = 1, s_v = 3, W = 3, R = 3, substitution on
+     - 30 cycles after frame 6's first record
+     - 7
+   * - ``MON_CONTROL`` 1
+     - substitution off
+     - the cycle before frame 9's first record
+     - 9
+   * - ``MON_SETTINGS`` 0x02050133
+     - k = 3, s_m = 3, s_v = 1, W = 5, R = 2
+     - the cycle of frame 11's first record
+     - 12
+   * - ``MON_SETTINGS`` 0x02050403
+     - s_m = 0, s_v = 4 (shifts alone)
+     - 10 cycles after frame 13's first record
+     - 14
+   * - ``MON_SETTINGS`` 0x04020202, then ``MON_CONTROL`` 3
+     - k = 2, s_m = 2, s_v = 2, W = 2, R = 4, substitution on
+     - both inside the stall from cycle 33,000 to 41,000, which drops frames 16 and 17
+     - 18
+   * - ``MON_SETTINGS`` 0x02060201
+     - k = 1, W = 6, R = 2
+     - in the second to last record of frame 22
+     - 23
+   * - ``MON_CONTROL`` 0, later 3
+     - disabled, then enabled with substitution
+     - between frames
+     - 24, 26
+
+The settings before the run are k = 2, s_m = 2, s_v = 2, W = 3 and R = 3 with substitution, and ``tready`` is high on a random 50% of cycles outside the stall. Noise of 4 LSB on the converter and repeated tone glitches on tones 10, 41 and 57 make every change show in the records. The last column is the frame that the rule gives and the run shows. In the run only that one switch sequence explains the 28 frames received.
 
 Quality monitor unit
 --------------------
@@ -473,6 +536,9 @@ Targets
    * - noise floor within 1.5 dB of the float64 chain
      - ``noise_floor`` writes ``received.txt``, which ``dv/model/noise_floor.py --frames`` scores
      - ``make noise-floor``, part of ``make test``
+   * - each monitor settings write reaches exactly the first frame whose first record leaves the result buffer after the write completes, and every later frame
+     - ``monitor_settings_flowing``, judged by ``dv/model/check_monitor_switch.py`` from the received frames, the probe's entry cycles and the write log
+     - ``make monitor-switch``, part of ``make test``
    * - at k = 5, 99% of glitches above 8 σ flagged and at most 0.1% of clean records
      - 200,000 records through ``tbx_qmon``, scored by ``dv/unit/qmon/score_glitches.py`` from the simulator's flags
      - ``make glitch-target``, part of ``make test``
@@ -541,4 +607,5 @@ Not checked yet
 * A csum clip at the top level. At 64 tones a channel holds 4 tones, whose sum cannot reach 16 bits, so ``clip_in_phase`` reaches synthesis clips only. The synthesis unit testbench covers csum clips at 1,024 tones.
 * The DAC words and the clip counts in the 48 channel samples after a counter load, which the datapath chapter leaves open, and DC tracking across a load. The PPS cases run in digital loopback with DC removal disabled.
 * A pulse that begins in the cycle in which ``PPS_CONFIG`` enables PPS, and counter reads within 5 cycles of a PPS event, which the model leaves unchecked.
-* A monitor settings write while frames flow at the top level, because the model cannot tell which frame it starts at. The unit testbench covers the rule.
+* ``GLITCHES`` after a monitor settings write that the case leaves to the run. The model leaves such reads unchecked, and the post-run check does not read the counter.
+* A monitor settings write while frames flow from a random start or on a netlist, since ``monitor-switch`` runs only the RTL from reset.
