@@ -326,6 +326,10 @@ def search(raw, passages, changes, received, tones):
 def judge(raw, passages, changes, received, tones, say=print):
     """Problems found in a run's frames, or an empty list when every write switches the monitor exactly at
     the first frame whose first record leaves the result buffer after the write completes."""
+    # Drop a frame still entering the monitor when the run ends
+    if passages and passages[-1].last < 0 and passages[-1].sequence not in received:
+        passages = passages[:-1]
+
     problems = check_passages(passages, raw, received, tones)
     if problems:
         return problems
@@ -368,10 +372,11 @@ def judge(raw, passages, changes, received, tones, say=print):
 def case_coverage(changes, passages, ready):
     """Problems when the case no longer places a write inside a frame's records and one in a long stall."""
     problems = []
-    inside = [change for change in changes
+    observed = [change for change in changes if change.observed]
+    inside = [change for change in observed
               if any(passage.first <= change.cycle < passage.last for passage in passages)]
     stalled = []
-    for change in changes:
+    for change in observed:
         low = high = change.cycle
         while low > 0 and not ready[low - 1]:
             low -= 1
@@ -380,9 +385,9 @@ def case_coverage(changes, passages, ready):
         if high - low >= LONG_STALL:
             stalled.append(change)
     if not inside:
-        problems.append("no write completes while a frame's records leave the result buffer")
+        problems.append("no observed write completes while a frame's records leave the result buffer")
     if not stalled:
-        problems.append(f"no write completes inside an output stall of {LONG_STALL} cycles or more")
+        problems.append(f"no observed write completes inside an output stall of {LONG_STALL} cycles or more")
     return problems, inside, stalled
 
 
@@ -423,7 +428,7 @@ def main():
         passages = read_records(os.path.join(arguments.run, "records.txt"))
         received = read_received(os.path.join(arguments.run, "received.txt"), tones)
         say(f"  read {len(writes)} writes, {len(passages)} frames entering the monitor, {len(received)} frames received")
-    except (CheckError, OSError) as error:
+    except (CheckError, OSError, ValueError) as error:
         print(f"FAIL check_monitor_switch {name}: {error}", flush=True)
         return 1
 

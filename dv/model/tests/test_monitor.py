@@ -353,3 +353,23 @@ def test_open_frames_in_the_block_model():
     assert all(text is not None and "x" in text for text in texts[3:])
     assert texts[3][:64] == model.completed[3]["frame"][:32].hex()
     assert texts[3][-8:] == "xxxxxxxx"
+
+
+def test_switch_checker_refuses_unparsed_logs(tmp_path):
+    print("switch checker: a log line it cannot parse stops the check")
+    records = tmp_path / "records.txt"
+    records.write_text("100 first 0 1\n163 last 0 64\n2100 middle 1 1\n")
+    writes = tmp_path / "writes.txt"
+    writes.write_text("11 0100 00000003 f 0\n13 0104\n")
+    for reader, path in ((check.read_records, records), (check.read_writes, writes)):
+        try:
+            reader(str(path))
+            raise AssertionError(f"{path.name} was accepted")
+        except check.CheckError as error:
+            print(f"  {error}")
+    records.write_text("163 last 0 64\n")
+    try:
+        check.read_records(str(records))
+        raise AssertionError("a last record without its first was accepted")
+    except check.CheckError as error:
+        print(f"  {error}")
