@@ -33,7 +33,7 @@ Results
      - ``next_first`` is the first bit of the descriptor behind the head
      - unbounded (PDR)
 
-.. list-table:: Register file (``tbx_regs``, 64 tones)
+.. list-table:: Register file (``tbx_regs``, 64 tones, and 16 tones for the wait bound)
    :header-rows: 1
 
    * - Property
@@ -46,8 +46,8 @@ Results
      - every access outside the tone table completes in its first access cycle
      - unbounded (PDR)
    * - ``table_wait_bound``
-     - a tone-table access waits at most 2T - 1 cycles (127 at 64 tones), behind the clear pass and then a staging pass of the same bank. A limit of 2T - 2 fails, so the bound is tight.
-     - unbounded (PDR)
+     - a tone-table access waits at most 2T - 1 cycles (31 at 16 tones), behind the clear pass and then a staging pass of the same bank
+     - unbounded (PDR), 16 tones
    * - ``rejected_no_command``, ``rejected_no_table_write``
      - a write answered with ``pslverr`` issues no start or stop and writes no table entry
      - unbounded (PDR)
@@ -57,6 +57,10 @@ Results
    * - ``start_when_allowed``
      - a start reaches the sequencer only while it reports ``start_allowed``
      - unbounded (PDR)
+
+The wait bound is proved on a 16-tone register file, and the other register-file proofs run at 64 tones. At 64 tones the PDR proof of the bound needs a frame for nearly every cycle of the wait and took 136 s to over 300 s, which is too close to the limit. The 16-tone build keeps every access path of the table: the same address decode of bank, tone and word, both banks, the clear pass, the staging pass with its full pipeline of 40 cycles, and the sweep that starts and cancels passes. Only the table depth and the tone counter are smaller. The task also cuts the responses of the counter bank, the two unit pages and the held settings, which no table access waits for. A cut signal is free in the proof, so the cut can only add behaviour and cannot hide a failure.
+
+The bound is tight. Task ``wait_tight`` runs the same proof with a limit of 2T - 2 (30 cycles) and is expected to fail. It finds the access that waits behind the clear pass and a staging pass started by a commit during that pass, at step 35, and then reports ``DONE (FAIL, rc=0)``. You run it with ``sby -f dv/formal/tbx_regs.sby wait_tight``. It is left out of ``make formal`` and of the default tasks of the file. At 64 and 1,024 tones the bound is checked in simulation by ``a_table_wait_bound``.
 
 .. list-table:: Window sequencer (``tbx_time``, 64 tones)
    :header-rows: 1
@@ -170,4 +174,5 @@ Not proved
 - The frame builder's framing, order and completion bound are proved only to the depths given, which cover the first frame or two after reset. The PDR and k-induction attempts did not converge within the time limit.
 - The result hand-off is proved only to 300 cycles, three windows of the shortest length.
 - The limit of three descriptors in flight between the sequencer and the demodulators is not proved. It depends on the reference delay in ``tbx_tone``, which is outside these harnesses, and is checked in simulation by the overflow assertion of ``tbx_desc_fifo``.
+- The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - The 1,024-tone build, data values (accumulator sums, CRC, frame contents) and reset in mid-operation are not covered by the proofs. The concurrent checkers see the 1,024-tone build in the unit testbenches of ``tbx_regs`` and ``tbx_pkt``, and a reset in mid-traffic in the case ``reset_mid_traffic``.

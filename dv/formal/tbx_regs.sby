@@ -1,24 +1,32 @@
-# Register file, 64 tones
-# The rejected task is a k-induction proof of depth 4, handshake and wait are unbounded PDR proofs.
+# Register file
+# Handshake and rejected run at 64 tones. The wait tasks run at 16 tones with the counter bank,
+# the unit pages and the held settings cut. The rejected task is a k-induction proof of depth 4,
+# the others are unbounded PDR proofs. Task wait_tight lowers the wait limit by one and must fail,
+# so it is left out of the default run.
 
 [tasks]
-handshake
-wait
-rejected
+handshake: default
+wait: cut default
+rejected: default
+wait_tight: cut
 
 [options]
 mode prove
 rejected: depth 4
+wait_tight: expect fail
 
 [engines]
 handshake: abc pdr
 wait: abc pdr
+wait_tight: abc pdr
 rejected: smtbmc yices
 
 [script]
 handshake: read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
-wait: read_slang -D SYNTHESIS -D CHECK_WAIT tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
+wait: read_slang -D SYNTHESIS -D CHECK_WAIT -G TONES=16 tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
+wait_tight: read_slang -D SYNTHESIS -D CHECK_WAIT -G TONES=16 -G WAIT_LIMIT=30 tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
 rejected: read_slang -D SYNTHESIS -D CHECK_REJECTED tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
+cut: cutpoint w:dut.counter_rsp w:dut.mon_page_rsp w:dut.pps_page_rsp w:dut.settings_rsp
 prep -top tbx_regs_formal
 
 [files]

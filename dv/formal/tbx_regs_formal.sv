@@ -2,7 +2,11 @@
 
 module tbx_regs_formal
   import tbx_pkg::*;
-(
+#(
+    parameter int unsigned TONES = CFG_SMALL.tones,
+    // Longest wait of a table access, behind the clear pass and then a staging pass of the same bank
+    parameter int unsigned WAIT_LIMIT = 2 * TONES - 1
+) (
     input logic       clk,
     input logic       rst_n,
     input apb_req_t   apb_req,
@@ -13,13 +17,13 @@ module tbx_regs_formal
     input pps_status_t pps_status
 );
 
-  localparam cfg_t CFG = CFG_SMALL;
-  localparam int unsigned TONES = CFG.tones;
+  localparam cfg_t CFG = '{
+      tones: TONES,
+      taps: CFG_SMALL.taps,
+      delay_depth: CFG_SMALL.delay_depth,
+      desc_depth: CFG_SMALL.desc_depth
+  };
   localparam int unsigned COUNTERS = 7;
-
-  // Longest wait of a table access, behind the clear pass and then a staging pass of the same bank.
-  // The bound is tight: 2 T - 2 fails.
-  localparam int unsigned WAIT_LIMIT = 2 * TONES - 1;
   localparam int unsigned WAIT_BITS = $clog2(WAIT_LIMIT + 2);
 
   apb_rsp_t                    apb_rsp;
