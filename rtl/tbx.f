@@ -18,6 +18,7 @@ rtl/tbx_tone_lane.sv
 rtl/tbx_refdelay.sv
 rtl/tbx_tone.sv
 rtl/tbx_csum.sv
+rtl/tbx_split_tree.sv
 rtl/tbx_fft16.sv
 rtl/tbx_synth.sv
 rtl/tbx_adcfe.sv

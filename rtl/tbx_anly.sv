@@ -41,12 +41,8 @@ module tbx_anly
   localparam int unsigned FRONT_END_CYCLES = 10;
 
   localparam int unsigned LOW_BITS = BRANCH_FRAC + 2;
-  localparam int unsigned CARRY_BITS = 3;
   localparam int unsigned FINISH_CARRY_BITS = 2;
   localparam int unsigned SAMPLE_SPLIT = 8;
-  localparam int unsigned HIGH_PP_BITS = SAMPLE_BITS - SAMPLE_SPLIT + PROTO_BITS;
-  localparam int unsigned LOW_PP_BITS = SAMPLE_SPLIT + 1 + PROTO_BITS;
-  localparam int unsigned PP_SHIFT = BRANCH_FRAC - SAMPLE_SPLIT;
   localparam logic signed [ROUND_BITS-1:0] OUT_HALF = ROUND_BITS'(1) <<< (OUT_FRAC - 1);
   localparam logic [STRETCH_BITS-1:0] STRETCH = STRETCH_BITS'(WINDOW_GROUPS - 1);
   localparam logic [SEEN_BITS-1:0] SEEN_WARM = SEEN_BITS'(WINDOW_GROUPS + 1);
@@ -64,21 +60,11 @@ module tbx_anly
   typedef logic [BRANCH_FRAC-1:0] frac_t;
   typedef logic [LOW_BITS-1:0] low_t;
 
-  // An older tap's product, kept as the partial products of the high and the low
-  // byte of the sample: high * 2^SAMPLE_SPLIT + low
-  typedef struct packed {
-    logic signed [HIGH_PP_BITS-1:0] high;
-    logic signed [LOW_PP_BITS-1:0]  low;
-  } pprod_t;
-
-  // A sum kept as high * 2^BRANCH_FRAC + low, where the top bits of low are carries
-  // that the next level moves into its high half. Every add is then at most 18 bits.
+  // A sum kept as high * 2^BRANCH_FRAC + low, as the adder tree leaves it
   typedef struct packed {
     branch_t high;
     low_t    low;
   } part_t;
-
-  localparam pprod_t BRANCH_HALF = '{high: '0, low: LOW_PP_BITS'(1) << (BRANCH_FRAC - 1)};
 
   typedef logic signed [FFT_OUT_BITS-1:0] bin_t;
   typedef logic signed [WIDE_BITS-1:0] wide_t;
@@ -110,41 +96,6 @@ module tbx_anly
 
   function automatic int lane_of(int offset);
     return offset + int'(LANES) * word_of(offset);
-  endfunction
-
-  function automatic pprod_t multiply(input sample_t sample, input coef_t coef);
-    logic signed [SAMPLE_BITS-SAMPLE_SPLIT-1:0] sample_high;
-    logic signed [              SAMPLE_SPLIT:0] sample_low;
-    pprod_t                                     product;
-    sample_high  = sample[SAMPLE_BITS-1:SAMPLE_SPLIT];
-    sample_low   = {1'b0, sample[SAMPLE_SPLIT-1:0]};
-    product.high = HIGH_PP_BITS'(sample_high) * HIGH_PP_BITS'(coef);
-    product.low  = LOW_PP_BITS'(sample_low) * LOW_PP_BITS'(coef);
-    return product;
-  endfunction
-
-  // Each of the four terms below the cut is under 2^BRANCH_FRAC, so their sum fits low_t
-  function automatic part_t add_products(input pprod_t a, input pprod_t b);
-    frac_t a_high_cut;
-    frac_t b_high_cut;
-    part_t sum;
-    a_high_cut = {a.high[PP_SHIFT-1:0], SAMPLE_SPLIT'(0)};
-    b_high_cut = {b.high[PP_SHIFT-1:0], SAMPLE_SPLIT'(0)};
-    sum.high = branch_t'(a.high >>> PP_SHIFT) + branch_t'(b.high >>> PP_SHIFT)
-        + branch_t'(a.low >>> BRANCH_FRAC) + branch_t'(b.low >>> BRANCH_FRAC);
-    sum.low = low_t'(a_high_cut) + low_t'(b_high_cut) + low_t'(frac_t'(a.low))
-        + low_t'(frac_t'(b.low));
-    return sum;
-  endfunction
-
-  function automatic part_t add_parts(input part_t a, input part_t b);
-    logic  [CARRY_BITS-1:0] carries;
-    part_t                  sum;
-    carries = CARRY_BITS'(a.low[LOW_BITS-1:BRANCH_FRAC])
-        + CARRY_BITS'(b.low[LOW_BITS-1:BRANCH_FRAC]);
-    sum.high = a.high + b.high + branch_t'(carries);
-    sum.low = low_t'(frac_t'(a.low)) + low_t'(frac_t'(b.low));
-    return sum;
   endfunction
 
   // The low halves carry 0, 1 or 2 into the high half. The three high sums are formed
@@ -179,12 +130,8 @@ module tbx_anly
 
   conv_word_t                    hist_q          [ 1:HIST_WORDS];
   conv_word_t                    window          [ HIST_WORDS+1];
-  pprod_t                        early_re_q      [        SLOTS] [EARLY_TAPS];
-  pprod_t                        early_im_q      [        SLOTS] [EARLY_TAPS];
-  part_t                         level1_re_q     [        SLOTS] [    TAPS/2];
-  part_t                         level1_im_q     [        SLOTS] [    TAPS/2];
-  part_t                         level2_re_q     [        SLOTS] [    TAPS/4];
-  part_t                         level2_im_q     [        SLOTS] [    TAPS/4];
+  part_t                         tree_re         [        SLOTS];
+  part_t                         tree_im         [        SLOTS];
   logic       [  TREE_DEPTH-1:0] tree_first_q;
   part_t                         older_re_q      [     BRANCHES];
   part_t                         older_im_q      [     BRANCHES];
@@ -227,8 +174,12 @@ module tbx_anly
     end
   end
 
-  // Multiply the older taps
+  // Multiply the older taps and add them with the rounding constant
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    logic signed [SAMPLE_BITS-1:0] sample_re[EARLY_TAPS];
+    logic signed [SAMPLE_BITS-1:0] sample_im[EARLY_TAPS];
+    coef_t                         coef     [EARLY_TAPS];
+
     for (genvar tap = 1; tap < TAPS; tap++) begin : g_tap
       localparam int OFFSET_FIRST = early_offset(slot, tap, 1'b0);
       localparam int OFFSET_SECOND = early_offset(slot, tap, 1'b1);
@@ -240,40 +191,44 @@ module tbx_anly
       localparam coef_t COEF_SECOND = PROTO[early_coef(slot, tap, 1'b1)];
 
       cplx_t sample;
-      coef_t coef;
 
       assign sample = in.first ? window[WORD_FIRST][LANE_FIRST] : window[WORD_SECOND][LANE_SECOND];
-      assign coef   = in.first ? COEF_FIRST : COEF_SECOND;
-
-      always_ff @(posedge clk) begin
-        early_re_q[slot][tap-1] <= multiply(sample.re, coef);
-        early_im_q[slot][tap-1] <= multiply(sample.im, coef);
-      end
+      assign sample_re[tap-1] = sample.re;
+      assign sample_im[tap-1] = sample.im;
+      assign coef[tap-1] = in.first ? COEF_FIRST : COEF_SECOND;
     end
-  end
 
-  // Add the older taps and the rounding constant
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int pair = 0; pair < TAPS / 2 - 1; pair++) begin
-        level1_re_q[slot][pair] <= add_products(
-            early_re_q[slot][2*pair], early_re_q[slot][2*pair+1]
-        );
-        level1_im_q[slot][pair] <= add_products(
-            early_im_q[slot][2*pair], early_im_q[slot][2*pair+1]
-        );
-      end
-      level1_re_q[slot][TAPS/2-1] <= add_products(early_re_q[slot][EARLY_TAPS-1], BRANCH_HALF);
-      level1_im_q[slot][TAPS/2-1] <= add_products(early_im_q[slot][EARLY_TAPS-1], BRANCH_HALF);
-      for (int pair = 0; pair < TAPS / 4; pair++) begin
-        level2_re_q[slot][pair] <= add_parts(
-            level1_re_q[slot][2*pair], level1_re_q[slot][2*pair+1]
-        );
-        level2_im_q[slot][pair] <= add_parts(
-            level1_im_q[slot][2*pair], level1_im_q[slot][2*pair+1]
-        );
-      end
-    end
+    tbx_split_tree #(
+        .PRODUCTS (EARLY_TAPS),
+        .ADD_HALF (1'b1),
+        .DATA_BITS(SAMPLE_BITS),
+        .COEF_BITS(PROTO_BITS),
+        .SPLIT    (SAMPLE_SPLIT),
+        .FRAC     (BRANCH_FRAC),
+        .HIGH_BITS(BRANCH_BITS)
+    ) u_tree_re (
+        .clk     (clk),
+        .data    (sample_re),
+        .coef    (coef),
+        .sum_high(tree_re[slot].high),
+        .sum_low (tree_re[slot].low)
+    );
+
+    tbx_split_tree #(
+        .PRODUCTS (EARLY_TAPS),
+        .ADD_HALF (1'b1),
+        .DATA_BITS(SAMPLE_BITS),
+        .COEF_BITS(PROTO_BITS),
+        .SPLIT    (SAMPLE_SPLIT),
+        .FRAC     (BRANCH_FRAC),
+        .HIGH_BITS(BRANCH_BITS)
+    ) u_tree_im (
+        .clk     (clk),
+        .data    (sample_im),
+        .coef    (coef),
+        .sum_high(tree_im[slot].high),
+        .sum_low (tree_im[slot].low)
+    );
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -288,11 +243,11 @@ module tbx_anly
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (tree_first_q[TREE_DEPTH-1]) begin
-        older_re_q[slot] <= add_parts(level2_re_q[slot][0], level2_re_q[slot][1]);
-        older_im_q[slot] <= add_parts(level2_im_q[slot][0], level2_im_q[slot][1]);
+        older_re_q[slot] <= tree_re[slot];
+        older_im_q[slot] <= tree_im[slot];
       end else begin
-        older_re_q[SLOTS+slot] <= add_parts(level2_re_q[slot][0], level2_re_q[slot][1]);
-        older_im_q[SLOTS+slot] <= add_parts(level2_im_q[slot][0], level2_im_q[slot][1]);
+        older_re_q[SLOTS+slot] <= tree_re[slot];
+        older_im_q[SLOTS+slot] <= tree_im[slot];
       end
     end
   end

@@ -58,68 +58,20 @@ module tbx_synth
   localparam int unsigned ROUNDED_BITS = ACC_BITS - Y_FRAC;
 
   localparam int unsigned LOW_BITS = Y_FRAC + 2;
-  localparam int unsigned CARRY_BITS = 3;
   localparam int unsigned ROUND_CARRY_BITS = 2;
   localparam logic [LOW_BITS-1:0] Y_HALF = LOW_BITS'(1 << (Y_FRAC - 1));
   localparam int unsigned TAP_SPLIT = 8;
-  localparam int unsigned HIGH_PP_BITS = SAMPLE_BITS - TAP_SPLIT + SAMPLE_BITS;
-  localparam int unsigned LOW_PP_BITS = TAP_SPLIT + 1 + SAMPLE_BITS;
-  localparam int unsigned PP_SHIFT = Y_FRAC - TAP_SPLIT;
   localparam logic signed [ROUNDED_BITS-1:0] Y_MAX = ROUNDED_BITS'((1 << (SAMPLE_BITS - 1)) - 1);
   localparam logic signed [ROUNDED_BITS-1:0] Y_MIN = -ROUNDED_BITS'(1 << (SAMPLE_BITS - 1));
 
   typedef logic signed [ROUNDED_BITS-1:0] high_t;
-  typedef logic [Y_FRAC-1:0] frac_t;
   typedef logic [LOW_BITS-1:0] low_t;
-  typedef logic signed [SAMPLE_BITS-1:0] sample_t;
 
-  // A tap's product, kept as the partial products of the high and the low byte of
-  // the tap: high * 2^TAP_SPLIT + low
-  typedef struct packed {
-    logic signed [HIGH_PP_BITS-1:0] high;
-    logic signed [LOW_PP_BITS-1:0]  low;
-  } pprod_t;
-
-  // A sum kept as high * 2^Y_FRAC + low, where the top bits of low are carries that
-  // the next level moves into its high half. Every add is then at most 17 bits.
+  // A sum kept as high * 2^Y_FRAC + low, as the adder tree leaves it
   typedef struct packed {
     high_t high;
     low_t  low;
   } part_t;
-
-  function automatic pprod_t multiply(input sample_t tap, input sample_t coeff);
-    logic signed [SAMPLE_BITS-TAP_SPLIT-1:0] tap_high;
-    logic signed [              TAP_SPLIT:0] tap_low;
-    pprod_t                                  product;
-    tap_high     = tap[SAMPLE_BITS-1:TAP_SPLIT];
-    tap_low      = {1'b0, tap[TAP_SPLIT-1:0]};
-    product.high = HIGH_PP_BITS'(tap_high) * HIGH_PP_BITS'(coeff);
-    product.low  = LOW_PP_BITS'(tap_low) * LOW_PP_BITS'(coeff);
-    return product;
-  endfunction
-
-  // Each of the four terms below the cut is under 2^Y_FRAC, so their sum fits low_t
-  function automatic part_t add_products(input pprod_t a, input pprod_t b);
-    frac_t a_high_cut;
-    frac_t b_high_cut;
-    part_t sum;
-    a_high_cut = {a.high[PP_SHIFT-1:0], TAP_SPLIT'(0)};
-    b_high_cut = {b.high[PP_SHIFT-1:0], TAP_SPLIT'(0)};
-    sum.high = high_t'(a.high >>> PP_SHIFT) + high_t'(b.high >>> PP_SHIFT)
-        + high_t'(a.low >>> Y_FRAC) + high_t'(b.low >>> Y_FRAC);
-    sum.low = low_t'(a_high_cut) + low_t'(b_high_cut) + low_t'(frac_t'(a.low))
-        + low_t'(frac_t'(b.low));
-    return sum;
-  endfunction
-
-  function automatic part_t add_parts(input part_t a, input part_t b);
-    logic  [CARRY_BITS-1:0] carries;
-    part_t                  sum;
-    carries  = CARRY_BITS'(a.low[LOW_BITS-1:Y_FRAC]) + CARRY_BITS'(b.low[LOW_BITS-1:Y_FRAC]);
-    sum.high = a.high + b.high + high_t'(carries);
-    sum.low  = low_t'(frac_t'(a.low)) + low_t'(frac_t'(b.low));
-    return sum;
-  endfunction
 
   // Rounding carries 0, 1 or 2 into the high half. The three high sums are formed
   // beside the low add and the carry picks one, so that the two adds do not chain.
@@ -163,14 +115,6 @@ module tbx_synth
   logic signed [SAMPLE_BITS-1:0] history_im[TAPS][CHANNELS];
   logic v_clip;
 
-  pprod_t product_re[LANES][TAPS];
-  pprod_t product_im[LANES][TAPS];
-  part_t level1_re[LANES][TAPS/2];
-  part_t level1_im[LANES][TAPS/2];
-  part_t level2_re[LANES][TAPS/4];
-  part_t level2_im[LANES][TAPS/4];
-  part_t level3_re[LANES][TAPS/8];
-  part_t level3_im[LANES][TAPS/8];
   part_t total_re[LANES];
   part_t total_im[LANES];
   logic signed [ROUNDED_BITS-1:0] rounded_re[LANES];
@@ -267,41 +211,56 @@ module tbx_synth
 
   // Multiply by the prototype: phases 0 to 3 in the second cycle, 4 to 7 in the first
   for (genvar q = 0; q < LANES; q++) begin : g_lane
+    logic signed [SAMPLE_BITS-1:0] coeff [TAPS];
+    logic signed [SAMPLE_BITS-1:0] tap_re[TAPS];
+    logic signed [SAMPLE_BITS-1:0] tap_im[TAPS];
+    part_t                         sum_re;
+    part_t                         sum_im;
+
     for (genvar i = 0; i < TAPS; i++) begin : g_tap
       localparam int unsigned POINT = (q + DECIMATION * i) % CHANNELS;
       localparam logic signed [SAMPLE_BITS-1:0] COEFF_EARLY = PROTO[q+DECIMATION*i];
       localparam logic signed [SAMPLE_BITS-1:0] COEFF_LATE = PROTO[q+LANES+DECIMATION*i];
 
-      logic signed [SAMPLE_BITS-1:0] coeff;
-      logic signed [SAMPLE_BITS-1:0] tap_re;
-      logic signed [SAMPLE_BITS-1:0] tap_im;
-
-      assign coeff  = tick.cs_first ? COEFF_LATE : COEFF_EARLY;
-      assign tap_re = tick.cs_first ? history_re[i][POINT+LANES] : history_re[i][POINT];
-      assign tap_im = tick.cs_first ? history_im[i][POINT+LANES] : history_im[i][POINT];
-
-      always_ff @(posedge clk) begin
-        product_re[q][i] <= multiply(tap_re, coeff);
-        product_im[q][i] <= multiply(tap_im, coeff);
-      end
+      assign coeff[i]  = tick.cs_first ? COEFF_LATE : COEFF_EARLY;
+      assign tap_re[i] = tick.cs_first ? history_re[i][POINT+LANES] : history_re[i][POINT];
+      assign tap_im[i] = tick.cs_first ? history_im[i][POINT+LANES] : history_im[i][POINT];
     end
 
     // Add the sixteen taps in pairs
+    tbx_split_tree #(
+        .PRODUCTS (TAPS),
+        .DATA_BITS(SAMPLE_BITS),
+        .COEF_BITS(SAMPLE_BITS),
+        .SPLIT    (TAP_SPLIT),
+        .FRAC     (Y_FRAC),
+        .HIGH_BITS(ROUNDED_BITS)
+    ) u_tree_re (
+        .clk     (clk),
+        .data    (tap_re),
+        .coef    (coeff),
+        .sum_high(sum_re.high),
+        .sum_low (sum_re.low)
+    );
+
+    tbx_split_tree #(
+        .PRODUCTS (TAPS),
+        .DATA_BITS(SAMPLE_BITS),
+        .COEF_BITS(SAMPLE_BITS),
+        .SPLIT    (TAP_SPLIT),
+        .FRAC     (Y_FRAC),
+        .HIGH_BITS(ROUNDED_BITS)
+    ) u_tree_im (
+        .clk     (clk),
+        .data    (tap_im),
+        .coef    (coeff),
+        .sum_high(sum_im.high),
+        .sum_low (sum_im.low)
+    );
+
     always_ff @(posedge clk) begin
-      for (int j = 0; j < TAPS / 2; j++) begin
-        level1_re[q][j] <= add_products(product_re[q][2*j], product_re[q][2*j+1]);
-        level1_im[q][j] <= add_products(product_im[q][2*j], product_im[q][2*j+1]);
-      end
-      for (int j = 0; j < TAPS / 4; j++) begin
-        level2_re[q][j] <= add_parts(level1_re[q][2*j], level1_re[q][2*j+1]);
-        level2_im[q][j] <= add_parts(level1_im[q][2*j], level1_im[q][2*j+1]);
-      end
-      for (int j = 0; j < TAPS / 8; j++) begin
-        level3_re[q][j] <= add_parts(level2_re[q][2*j], level2_re[q][2*j+1]);
-        level3_im[q][j] <= add_parts(level2_im[q][2*j], level2_im[q][2*j+1]);
-      end
-      total_re[q] <= add_parts(level3_re[q][0], level3_re[q][1]);
-      total_im[q] <= add_parts(level3_im[q][0], level3_im[q][1]);
+      total_re[q] <= sum_re;
+      total_im[q] <= sum_im;
     end
 
     // Round off the coefficient fraction

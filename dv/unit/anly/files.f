@@ -1,6 +1,7 @@
 rtl/tbx_pkg.sv
 rtl/tbx_proto_pkg.sv
 rtl/tbx_fft16.sv
+rtl/tbx_split_tree.sv
 rtl/tbx_adcfe.sv
 rtl/tbx_anly.sv
 dv/unit/anly/tb_anly.sv
