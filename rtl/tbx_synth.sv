@@ -103,6 +103,7 @@ module tbx_synth
   logic signed [FFT_IN_BITS-1:0] rotated_im[CHANNELS];
   logic fft_in_valid;
   logic fft_out_valid;
+  logic tap_first;
   logic signed [FFT_OUT_BITS-1:0] f_re[CHANNELS];
   logic signed [FFT_OUT_BITS-1:0] f_im[CHANNELS];
 
@@ -157,6 +158,17 @@ module tbx_synth
       fft_in_valid <= 1'b0;
     end else begin
       fft_in_valid <= tick.cs_first;
+    end
+  end
+
+  // Keep a copy of the channel-sample phase for the tap selects
+  // The copy follows the time base one cycle late, so it is wrong in a load cycle that moves the
+  // phase. The products of that cycle reach the DAC port only while it is held at zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_first <= 1'b1;
+    end else begin
+      tap_first <= !tick.cs_first;
     end
   end
 
@@ -222,9 +234,9 @@ module tbx_synth
       localparam logic signed [SAMPLE_BITS-1:0] COEFF_EARLY = PROTO[q+DECIMATION*i];
       localparam logic signed [SAMPLE_BITS-1:0] COEFF_LATE = PROTO[q+LANES+DECIMATION*i];
 
-      assign coeff[i]  = tick.cs_first ? COEFF_LATE : COEFF_EARLY;
-      assign tap_re[i] = tick.cs_first ? history_re[i][POINT+LANES] : history_re[i][POINT];
-      assign tap_im[i] = tick.cs_first ? history_im[i][POINT+LANES] : history_im[i][POINT];
+      assign coeff[i]  = tap_first ? COEFF_LATE : COEFF_EARLY;
+      assign tap_re[i] = tap_first ? history_re[i][POINT+LANES] : history_re[i][POINT];
+      assign tap_im[i] = tap_first ? history_im[i][POINT+LANES] : history_im[i][POINT];
     end
 
     // Add the sixteen taps in pairs
@@ -373,6 +385,11 @@ module tbx_synth
   assert property (@(posedge clk) disable iff (checks_off || load_now || load_q != '0)
       fft_out_valid |-> tick.cs_first)
   else $error("tbx_synth: transform output off the channel-sample phase");
+
+  a_tap_phase :
+  assert property (@(posedge clk) disable iff (checks_off || load_now || load_q[0])
+      tap_first == tick.cs_first)
+  else $error("tbx_synth: the tap phase differs from the time base");
 
   a_input_steady :
   assert property (@(posedge clk) disable iff (checks_off) !tick.cs_first |-> $stable(in.chan))
