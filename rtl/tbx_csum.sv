@@ -43,10 +43,6 @@ module tbx_csum
   localparam logic signed [SUM_BITS-1:0] SAMPLE_MAX = SUM_BITS'((1 << (SAMPLE_BITS - 1)) - 1);
   localparam logic signed [SUM_BITS-1:0] SAMPLE_MIN = -SUM_BITS'(1 << (SAMPLE_BITS - 1));
 
-  // The datapath is not reset, so the clip flags are held low for the first 64 channel samples
-  localparam int unsigned SETTLE_CYCLES = 128;
-  localparam int unsigned SETTLE_BITS = $clog2(SETTLE_CYCLES + 1);
-
   logic signed [FIRST_BITS-1:0] first_re[CHANNELS][COUNT_FIRST];
   logic signed [FIRST_BITS-1:0] first_im[CHANNELS][COUNT_FIRST];
   logic signed [SECOND_BITS-1:0] second_re[CHANNELS][COUNT_SECOND];
@@ -66,11 +62,9 @@ module tbx_csum
   logic sample_clip;
   logic clip;
   logic clip_event;
-  logic [SETTLE_BITS-1:0] settle_count;
-  logic settled;
   logic tick_unused;
 
-  assign tick_unused = ^{tick.count, tick.parity, tick.load, tick.settled};
+  assign tick_unused = ^{tick.count, tick.parity, tick.load};
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
     // Add groups of four lanes
@@ -163,17 +157,6 @@ module tbx_csum
     end
   end
 
-  // Count out the cycles after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_count <= '0;
-    end else if (!settled) begin
-      settle_count <= settle_count + 1'b1;
-    end
-  end
-
-  assign settled = (settle_count == SETTLE_BITS'(SETTLE_CYCLES));
-
   // Flag the clip one channel sample after its sample
   always_comb begin
     sample_clip = 1'b0;
@@ -182,15 +165,16 @@ module tbx_csum
     end
   end
 
+  // Hold the clip flags low while the time base settles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clip <= 1'b0;
       clip_event <= 1'b0;
     end else begin
       if (!tick.cs_first) begin
-        clip <= settled && sample_clip;
+        clip <= tick.settled && sample_clip;
       end
-      clip_event <= settled && !tick.cs_first && sample_clip;
+      clip_event <= tick.settled && !tick.cs_first && sample_clip;
     end
   end
 
@@ -228,7 +212,7 @@ module tbx_csum
   else $error("tbx_csum: channel sample changed inside a channel sample");
 
   a_chan_known :
-  assert property (@(posedge clk) disable iff (checks_off) settled |-> !$isunknown(out))
+  assert property (@(posedge clk) disable iff (checks_off) tick.settled |-> !$isunknown(out))
   else $error("tbx_csum: unknown output after the pipeline filled");
 `endif
 

@@ -7,7 +7,7 @@ module tbx_synth
   import tbx_pkg::DECIMATION;
   import tbx_pkg::SAMPLE_BITS;
   import tbx_pkg::SAMPLES_PER_CYCLE;
-  import tbx_pkg::TIME_BITS;
+  import tbx_pkg::SETTLE_SAMPLES;
   import tbx_pkg::tick_t;
   import tbx_pkg::conv_word_t;
   import tbx_pkg::csum_out_t;
@@ -91,11 +91,6 @@ module tbx_synth
     endcase
   endfunction
 
-  // The datapath is not reset, so the DAC word and the clip flags are held at rest for the
-  // first 64 channel samples, by when the pipeline holds only the zeros of idle lanes.
-  localparam int unsigned SETTLE_CYCLES = 128;
-  localparam int unsigned SETTLE_BITS = $clog2(SETTLE_CYCLES + 1);
-
   // Delay from v of an index to the clip decision of that index
   localparam int unsigned V_CLIP_DELAY = 8;
 
@@ -123,10 +118,9 @@ module tbx_synth
   logic [LANES-1:0] sample_clip;
 
   conv_word_t dac;
+  conv_word_t dac_port;
   conv_word_t loopback_early;
   conv_word_t loopback;
-  logic [SETTLE_BITS-1:0] settle_count;
-  logic settled;
   logic [V_CLIP_DELAY-1:0] v_clip_delay;
   logic y_clip;
   logic y_clip_early;
@@ -136,7 +130,7 @@ module tbx_synth
   logic tick_unused;
   logic in_unused;
 
-  assign tick_unused = ^tick.count;
+  assign tick_unused = ^{tick.count, tick.load};
   assign in_unused   = in.clip ^ in.clip_event;
 
   // Negate odd channels of odd indices. M is nine channel samples behind the present one,
@@ -284,20 +278,19 @@ module tbx_synth
     assign sample_clip[q] = (rounded_re[q] > Y_MAX) || (rounded_re[q] < Y_MIN) ||
         (rounded_im[q] > Y_MAX) || (rounded_im[q] < Y_MIN);
 
-    // Saturate into the DAC word, which reads zero in reset and until the pipeline has filled
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        dac[q] <= '0;
-      end else if (!settled) begin
-        dac[q] <= '0;
-      end else begin
-        dac[q].re <= SAMPLE_BITS'(
-            (rounded_re[q] > Y_MAX) ? Y_MAX : (rounded_re[q] < Y_MIN) ? Y_MIN : rounded_re[q]);
-        dac[q].im <= SAMPLE_BITS'(
-            (rounded_im[q] > Y_MAX) ? Y_MAX : (rounded_im[q] < Y_MIN) ? Y_MIN : rounded_im[q]);
-      end
+    // Saturate into the DAC word
+    always_ff @(posedge clk) begin
+      dac[q].re <= SAMPLE_BITS'(
+          (rounded_re[q] > Y_MAX) ? Y_MAX : (rounded_re[q] < Y_MIN) ? Y_MIN : rounded_re[q]);
+      dac[q].im <= SAMPLE_BITS'(
+          (rounded_im[q] > Y_MAX) ? Y_MAX : (rounded_im[q] < Y_MIN) ? Y_MIN : rounded_im[q]);
     end
   end
+
+  // Drive zero while the time base settles
+  // The gate follows the last register, because the port must read zero in the load cycle
+  // itself, and the time base shows the load no earlier than that cycle.
+  assign dac_port = tick.settled ? dac : '0;
 
   // Delay the DAC word to the loopback tap
   always_ff @(posedge clk or negedge rst_n) begin
@@ -305,21 +298,10 @@ module tbx_synth
       loopback_early <= '0;
       loopback <= '0;
     end else begin
-      loopback_early <= dac;
+      loopback_early <= dac_port;
       loopback <= loopback_early;
     end
   end
-
-  // Count out the cycles after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_count <= '0;
-    end else if (!settled) begin
-      settle_count <= settle_count + 1'b1;
-    end
-  end
-
-  assign settled = (settle_count == SETTLE_BITS'(SETTLE_CYCLES));
 
   // Gather v and y saturation of one index
   assign index_clip = v_clip_delay[V_CLIP_DELAY-1] || y_clip_early || y_clip;
@@ -333,18 +315,18 @@ module tbx_synth
       clip_event <= 1'b0;
     end else begin
       v_clip_delay <= {v_clip_delay[V_CLIP_DELAY-2:0], v_clip};
-      y_clip <= settled && (|sample_clip);
+      y_clip <= |sample_clip;
       if (tick.cs_first) begin
         y_clip_early <= y_clip;
       end else begin
-        clip <= settled && index_clip;
+        clip <= tick.settled && index_clip;
       end
-      clip_event <= settled && !tick.cs_first && index_clip;
+      clip_event <= tick.settled && !tick.cs_first && index_clip;
     end
   end
 
   always_comb begin
-    out.dac = dac;
+    out.dac = dac_port;
     out.loopback = loopback;
     out.clip = clip;
     out.clip_event = clip_event;
@@ -358,38 +340,58 @@ module tbx_synth
   // fft_out_valid follows tick.cs_first by VALID_DELAY cycles, so after a load that moves the
   // channel-sample phase it keeps the old phase for VALID_DELAY cycles. Bit k of load_q turns off
   // the check of the cycle k cycles after the load, because disable iff sees the values that
-  // follow the clock edge.
+  // follow the clock edge. The load cycle itself is skipped too, because simulators differ in
+  // whether disable iff sees the values before or after the edge.
   localparam int unsigned VALID_DELAY = 8;
+  localparam int unsigned SETTLE_CYCLES = 2 * SETTLE_SAMPLES;
+  localparam int unsigned QUIET_BITS = $clog2(SETTLE_CYCLES + 1);
 
-  logic [  TIME_BITS-1:0] count_before;
   logic [VALID_DELAY-1:0] load_q;
-  logic                   load_now;
+  logic [ QUIET_BITS-1:0] quiet_left;
+  logic                   quiet;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_before <= '0 - TIME_BITS'(SAMPLES_PER_CYCLE);
-      load_q       <= '0;
+      load_q <= '0;
     end else begin
-      count_before <= tick.count;
-      load_q <= {
-        load_q[VALID_DELAY-2:0], tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)
-      };
+      load_q <= {load_q[VALID_DELAY-2:0], tick.load};
     end
   end
 
-  // Also skip on the load cycle itself, because simulators differ in whether disable iff sees
-  // the values before or after the clock edge.
-  assign load_now = tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE);
+  // Count the quiet cycles after reset and after each load apart from the time base
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_left <= QUIET_BITS'(SETTLE_CYCLES);
+    end else if (tick.load) begin
+      quiet_left <= QUIET_BITS'(SETTLE_CYCLES - 1);
+    end else if (quiet_left != '0) begin
+      quiet_left <= quiet_left - 1'b1;
+    end
+  end
+
+  assign quiet = tick.load || quiet_left != '0;
 
   a_history_phase :
-  assert property (@(posedge clk) disable iff (checks_off || load_now || load_q != '0)
+  assert property (@(posedge clk) disable iff (checks_off || tick.load || load_q != '0)
       fft_out_valid |-> tick.cs_first)
   else $error("tbx_synth: transform output off the channel-sample phase");
 
   a_tap_phase :
-  assert property (@(posedge clk) disable iff (checks_off || load_now || load_q[0])
+  assert property (@(posedge clk) disable iff (checks_off || tick.load || load_q[0])
       tap_first == tick.cs_first)
   else $error("tbx_synth: the tap phase differs from the time base");
+
+  a_settled_after_load :
+  assert property (@(posedge clk) disable iff (checks_off) tick.settled == !quiet)
+  else $error("tbx_synth: the time base settles at other times than 64 channel samples from a load");
+
+  a_dac_zero_quiet :
+  assert property (@(posedge clk) disable iff (checks_off) quiet |-> out.dac == '0)
+  else $error("tbx_synth: DAC word while the time base settles");
+
+  a_no_event_quiet :
+  assert property (@(posedge clk) disable iff (checks_off) quiet |=> !out.clip_event)
+  else $error("tbx_synth: clip event counted while the time base settles");
 
   a_input_steady :
   assert property (@(posedge clk) disable iff (checks_off) !tick.cs_first |-> $stable(in.chan))
@@ -418,10 +420,6 @@ module tbx_synth
       out.dac, 2
   )))
   else $error("tbx_synth: loopback is not the DAC word two cycles late");
-
-  a_dac_zero_unsettled :
-  assert property (@(posedge clk) disable iff (checks_off) !settled |=> (out.dac == '0))
-  else $error("tbx_synth: DAC word before the pipeline filled");
 `endif
 
 endmodule

@@ -2,7 +2,8 @@
 """Write stimulus and expected values for tb_synth.
 
 The expected values come from a model of the channel sum, the 16-point
-transform and the synthesis bank written from doc/datapath.rst.
+transform and the synthesis bank written from doc/datapath.rst. A second run
+takes the bank through two counter loads, cycle by cycle.
 """
 
 import argparse
@@ -23,6 +24,15 @@ FLUSH_INDICES = 24
 FFT_VECTORS = 200
 TONE_COUNTS = (1024, 64)
 SEED = 20261220
+
+# Timing in channel samples from generator index g: lanes, headroom, counting cycles, DAC
+LANE_LAG = 6
+HEADROOM_LAG = 8
+CSUM_COUNT_LAG = 9
+SYNTH_COUNT_LAG = 17
+DAC_LAG = 17
+SAMPLES_PER_CYCLE = 4
+SETTLE_CYCLES = 128
 
 
 def rnd(value, shift):
@@ -106,11 +116,11 @@ def channel_sum(lane_re, lane_im, headroom):
     return x_re, x_im, clip
 
 
-def synthesis(x_re, x_im, proto):
-    """DAC samples y[n] and the synth clip flag of every generator index."""
+def synthesis(x_re, x_im, proto, first=0):
+    """DAC samples y[n] and the synth clip flag of every generator index from first on."""
     count = x_re.shape[0]
     channel = np.arange(CHANNELS)
-    sign = np.where((np.arange(count)[:, None] * channel[None, :]) % 2 == 1, -1, 1)
+    sign = np.where(((first + np.arange(count))[:, None] * channel[None, :]) % 2 == 1, -1, 1)
     f_re, f_im = transform(x_re * sign, x_im * sign)
     raw_re = rnd(f_re, 2)
     raw_im = rnd(f_im, 2)
@@ -309,6 +319,185 @@ def write_bank(out, tones, proto, rng):
     (folder / "counts.txt").write_text(f"{count} {int(csum_clip.sum())} {int(synth_clip.sum())}\n")
 
 
+class Scale:
+    """One stretch of the counter between loads, with the generator indices it presents.
+
+    Index g of the stretch has its lanes in channel sample g + LANE_LAG and its headroom
+    in channel sample g + HEADROOM_LAG. Indices from base on are modelled, those below
+    base count as idle.
+    """
+
+    def __init__(self, first_cycle, first_count, base, lane_re, lane_im, headroom, proto):
+        self.first_cycle = first_cycle
+        self.first_count = first_count
+        self.base = base
+        self.lane_re = lane_re
+        self.lane_im = lane_im
+        self.headroom = headroom
+        self.x_re, self.x_im, self.csum_clip = channel_sum(lane_re, lane_im, headroom)
+        self.y_re, self.y_im, self.synth_clip = synthesis(self.x_re, self.x_im, proto, first=base)
+
+    def count(self, cycle):
+        return self.first_count + SAMPLES_PER_CYCLE * (cycle - self.first_cycle)
+
+    def row(self, index):
+        row = index - self.base
+        return row if 0 <= row < self.lane_re.shape[0] else None
+
+    def sample(self, n):
+        """DAC sample y[n], zero before the modelled indices."""
+        row = n - PHASES * self.base
+        if row < 0:
+            return 0, 0
+        return int(self.y_re[row]), int(self.y_im[row])
+
+
+def load_stimulus(tones, rng, count, clip_from):
+    """Random tones, then strong channels in phase that clip both the sum and the bank."""
+    part_re, part_im = cordic_like(rng, (count, tones))
+    amp = rng.choice(4, size=(count, tones))
+    lane_re = part_re << (7 - amp)
+    lane_im = part_im << (7 - amp)
+    strong_re, strong_im = cordic_like(rng, (count - clip_from, 1))
+    lane_re[clip_from:] = np.repeat(strong_re << 7, tones, axis=1)
+    lane_im[clip_from:] = np.repeat(strong_im << 7, tones, axis=1)
+    headroom = np.zeros(count, dtype=np.int64)
+    headroom[:clip_from] = rng.integers(0, 3, clip_from)
+    return lane_re, lane_im, headroom
+
+
+def write_load_run(out, tones, proto, rng):
+    """Two counter loads in mid-run, the first moving the channel-sample phase.
+
+    Each stretch ends with indices that clip both the channel sum and the bank right up
+    to the load, and the lanes carry clipping samples of the old phase for a few cycles
+    after it, as the tone pipeline would. From the load the time base holds settled low
+    for SETTLE_CYCLES, and the next window starts 64 channel samples after the load.
+    """
+    print(f"load run with {tones} tones")
+    junk_cycles = 2 * LANE_LAG
+    window = 40
+    flush = 30
+
+    # Stretch 0 runs from reset with data from index 64 on. The load comes in place of the
+    # second cycle of channel sample 119, which moves the channel-sample phase.
+    load_sample = 119
+    data = load_sample - LANE_LAG - 64
+    lane_re = np.zeros((load_sample - LANE_LAG, tones), dtype=np.int64)
+    lane_im = np.zeros_like(lane_re)
+    headroom = np.zeros(load_sample - LANE_LAG, dtype=np.int64)
+    lane_re[64:], lane_im[64:], headroom[64:] = load_stimulus(tones, rng, data, data - 24)
+    loads = [2 * load_sample + 1]
+    scales = [Scale(0, 0, 0, lane_re, lane_im, headroom, proto)]
+
+    # Stretches 1 and 2 start from idle lanes with a window at m0 + 64. Stretch 1 ends in a
+    # load on the first cycle of an odd channel sample, which keeps the phase and moves the parity.
+    for first_count, final in ((16 * 500, False), (16 * 100, True)):
+        m0 = first_count // 8
+        start = m0 + 64
+        end = start + window + LANE_LAG + 1
+        if final:
+            end += flush
+        elif end % 2 == 0:
+            end += 1
+        base = m0 - 16
+        count = end - LANE_LAG - base
+        lane_re = np.zeros((count, tones), dtype=np.int64)
+        lane_im = np.zeros_like(lane_re)
+        headroom = np.zeros(count, dtype=np.int64)
+        rows = slice(start - base, start - base + window)
+        lane_re[rows], lane_im[rows], headroom[rows] = load_stimulus(tones, rng, window, window - 20)
+        scales.append(Scale(loads[-1], first_count, base, lane_re, lane_im, headroom, proto))
+        if final:
+            last_cycle = loads[-1] + 2 * (end - m0)
+        else:
+            loads.append(loads[-1] + 2 * (end - m0))
+
+    # Walk every cycle as the time base and the lanes present it
+    junk_re = np.full(tones, 31 << 7, dtype=np.int64)
+    junk_im = np.full(tones, -31 << 7, dtype=np.int64)
+    tick_rows, headroom_rows, lane_rows, dac_rows, flag_rows = [], [], [], [], []
+    csum_flag = synth_flag = 0
+    csum_decision = synth_decision = None
+    csum_total = synth_total = 0
+    for cycle in range(last_cycle):
+        stretch = sum(1 for load in loads if cycle >= load)
+        scale = scales[stretch]
+        count = scale.count(cycle)
+        first = count % 8 == 0
+        sample = count // 8
+        loading = cycle in loads
+        settled = cycle >= SETTLE_CYCLES and not any(load <= cycle < load + SETTLE_CYCLES for load in loads)
+        tick_rows.append((count << 4) | (int(first) << 3) | ((sample % 2) << 2) | (int(loading) << 1)
+                         | int(settled))
+
+        # Lanes: old samples through the load, then the stretch's own indices
+        half = 0 if first else 1
+        if any(load - 1 <= cycle < load + junk_cycles for load in loads):
+            sign = 1 if (cycle // 4) % 2 == 0 else -1
+            value_re, value_im = sign * junk_re, sign * junk_im
+        else:
+            row = scale.row(sample - LANE_LAG)
+            if row is None:
+                value_re = value_im = np.zeros(tones, dtype=np.int64)
+            else:
+                value_re, value_im = scale.lane_re[row], scale.lane_im[row]
+        lane_rows.append(pack(value_im[half::2], value_re[half::2], 13))
+        row = scale.row(sample - HEADROOM_LAG)
+        headroom_rows.append(int(scale.headroom[row]) if row is not None else 0)
+
+        # DAC: zero while unsettled, else y of the stretch in force
+        words = []
+        for lane in range(SAMPLES_PER_CYCLE):
+            if settled:
+                y_re, y_im = scale.sample(count + lane - PHASES * DAC_LAG)
+            else:
+                y_re = y_im = 0
+            words.append(((y_im & 0xFFFF) << 16) | (y_re & 0xFFFF))
+        dac_rows.append(words)
+
+        # Clip events leave in the cycle after their counting cycle, and the flags hold until the next
+        csum_event = int(csum_decision is not None and csum_decision)
+        synth_event = int(synth_decision is not None and synth_decision)
+        if csum_decision is not None:
+            csum_flag = int(csum_decision)
+        if synth_decision is not None:
+            synth_flag = int(synth_decision)
+        flag_rows.append((synth_flag << 3) | (synth_event << 2) | (csum_flag << 1) | csum_event)
+        csum_total += csum_event
+        synth_total += synth_event
+        csum_decision = synth_decision = None
+        if not first:
+            csum_row = scale.row(sample - CSUM_COUNT_LAG)
+            synth_row = scale.row(sample - SYNTH_COUNT_LAG)
+            csum_clip = csum_row is not None and bool(scale.csum_clip[csum_row])
+            synth_clip = synth_row is not None and bool(scale.synth_clip[synth_row])
+            csum_decision = settled and csum_clip
+            synth_decision = settled and synth_clip
+
+    # Indices whose counting cycle falls on or after a load and that are never counted
+    for stretch, load in enumerate(loads):
+        scale = scales[stretch]
+        sample = scale.count(load) // 8
+        for name, lag, clips in (("csum", CSUM_COUNT_LAG, scale.csum_clip), ("synth", SYNTH_COUNT_LAG, scale.synth_clip)):
+            last = sample - lag - 1
+            cut = [g for g in range(last + 1, last + 4) if scale.row(g) is not None and clips[scale.row(g)]]
+            counted = scale.row(last) is not None and bool(clips[scale.row(last)])
+            print(f"  load at cycle {load}: last counted {name} index {last} (clipped {counted}), "
+                  f"clipped indices {cut} after it not counted")
+
+    folder = out / f"t{tones}" / "load"
+    folder.mkdir(parents=True, exist_ok=True)
+    write_hex(folder / "tick.hex", tick_rows, 68)
+    write_hex(folder / "headroom.hex", headroom_rows, 4)
+    write_hex(folder / "lanes.hex", [value for row in lane_rows for value in row], 26)
+    write_hex(folder / "dac.hex", [word for row in dac_rows for word in row], 32)
+    write_hex(folder / "flags.hex", flag_rows, 4)
+    (folder / "counts.txt").write_text(f"{last_cycle} {csum_total} {synth_total}\n")
+    print(f"  {last_cycle} cycles, loads at cycles {loads}, {csum_total} csum and "
+          f"{synth_total} synth clip events counted")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, type=pathlib.Path)
@@ -329,6 +518,8 @@ def main():
     write_fft(out, rng)
     for tones in TONE_COUNTS:
         write_bank(out, tones, proto, rng)
+    for tones in TONE_COUNTS:
+        write_load_run(out, tones, proto, rng)
     print(f"vectors written to {out}")
     return 0
 

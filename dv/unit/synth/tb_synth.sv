@@ -7,9 +7,11 @@ module tb_synth;
   localparam int unsigned TONES = CFG.tones;
   localparam int unsigned LANES = TONES / 2;
   localparam int unsigned MAX_INDICES = 512;
+  localparam int unsigned MAX_LOAD_CYCLES = 1024;
   localparam int unsigned FFT_VECTORS = 200;
   localparam int unsigned RESET_CYCLES = 10;
-  localparam int unsigned WATCHDOG_CYCLES = 4 * MAX_INDICES + 1000;
+  localparam int unsigned SETTLE_CYCLES = 2 * SETTLE_SAMPLES;
+  localparam int unsigned WATCHDOG_CYCLES = 2 * MAX_INDICES + MAX_LOAD_CYCLES + 1000;
   localparam int unsigned CSUM_CHAN_LAG = LAT_TONE + LAT_CSUM;
   localparam int unsigned CSUM_CLIP_LAG = CSUM_CHAN_LAG + 1;
   localparam int unsigned HEADROOM_LAG = CSUM_CHAN_LAG - 1;
@@ -34,7 +36,11 @@ module tb_synth;
   int unsigned synth_clip_total;
   int unsigned errors = 0;
   int unsigned cycle = 0;
+  int unsigned clocks = 0;
   int unsigned fft_done = 0;
+  int unsigned load_cycles;
+  int unsigned load_csum_total;
+  int unsigned load_synth_total;
 
   logic [2*LANE_VALUE_BITS-1:0] lane_mem[MAX_INDICES*TONES];
   logic [3:0] headroom_mem[MAX_INDICES];
@@ -42,6 +48,13 @@ module tb_synth;
   logic [3:0] csum_clip_mem[MAX_INDICES];
   logic [2*SAMPLE_BITS-1:0] dac_mem[MAX_INDICES*DECIMATION];
   logic [3:0] synth_clip_mem[MAX_INDICES];
+
+  // The load run, cycle by cycle
+  logic [$bits(tick_t)-1:0] load_tick_mem[MAX_LOAD_CYCLES];
+  logic [3:0] load_headroom_mem[MAX_LOAD_CYCLES];
+  logic [2*LANE_VALUE_BITS-1:0] load_lane_mem[MAX_LOAD_CYCLES*LANES];
+  logic [2*SAMPLE_BITS-1:0] load_dac_mem[MAX_LOAD_CYCLES*SAMPLES_PER_CYCLE];
+  logic [3:0] load_flag_mem[MAX_LOAD_CYCLES];
 
   initial begin
     clk = 1'b0;
@@ -75,8 +88,9 @@ module tb_synth;
 
   // Stop a hung run, or one that has already failed many times over
   always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) begin
-      $fatal(1, "tb_synth: watchdog expired after %0d cycles", cycle);
+    clocks++;
+    if (clocks > WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_synth: watchdog expired after %0d cycles", clocks);
     end
     if (errors > 100) begin
       $fatal(1, "tb_synth: stopping after %0d errors", errors);
@@ -186,14 +200,16 @@ module tb_synth;
     end
   end
 
-  // Present the time base as the sequencer does
+  // Present the time base as the sequencer does, with no load
   task automatic set_tick(input int unsigned at_cycle, input bit in_reset);
     if (in_reset) begin
-      tick = '{count: '0, cs_first: 1'b1, parity: 1'b0};
+      tick = '{count: '0, cs_first: 1'b1, parity: 1'b0, load: 1'b0, settled: 1'b0};
     end else begin
       tick.count = TIME_BITS'(SAMPLES_PER_CYCLE) * TIME_BITS'(at_cycle);
       tick.cs_first = (at_cycle % 2 == 0);
       tick.parity = ((at_cycle / 2) % 2 == 1);
+      tick.load = 1'b0;
+      tick.settled = (at_cycle >= SETTLE_CYCLES);
     end
   endtask
 
@@ -301,6 +317,39 @@ module tb_synth;
     end
   endtask
 
+  // Compare every output of one cycle of the load run
+  task automatic check_load_outputs(input int unsigned at_cycle);
+    logic [3:0] want_flags;
+    logic [2*SAMPLE_BITS-1:0] want;
+    logic [3:0] got_flags;
+
+    for (int i = 0; i < SAMPLES_PER_CYCLE; i++) begin
+      want = load_dac_mem[at_cycle*SAMPLES_PER_CYCLE+i];
+      if (synth_out.dac[i] !== want) begin
+        $error("tb_synth: load run cycle %0d DAC lane %0d is %h, expected %h", at_cycle, i,
+               synth_out.dac[i], want);
+        errors++;
+      end
+      want = (at_cycle < LOOPBACK_CYCLES) ? '0 :
+          load_dac_mem[(at_cycle-LOOPBACK_CYCLES)*SAMPLES_PER_CYCLE+i];
+      if (synth_out.loopback[i] !== want) begin
+        $error("tb_synth: load run cycle %0d loopback lane %0d is %h, expected %h", at_cycle, i,
+               synth_out.loopback[i], want);
+        errors++;
+      end
+    end
+
+    want_flags = load_flag_mem[at_cycle];
+    got_flags = {synth_out.clip, synth_out.clip_event, csum_out.clip, csum_out.clip_event};
+    if (got_flags !== want_flags) begin
+      $error("tb_synth: load run cycle %0d synth clip %b event %b, csum clip %b event %b, expected %b",
+             at_cycle, got_flags[3], got_flags[2], got_flags[1], got_flags[0], want_flags);
+      errors++;
+    end
+    csum_events += int'(csum_out.clip_event === 1'b1);
+    synth_events += int'(synth_out.clip_event === 1'b1);
+  endtask
+
   // Check that outputs rest in reset
   task automatic check_reset_outputs();
     if (synth_out.dac !== '0 || synth_out.loopback !== '0 || synth_out.clip !== 1'b0 ||
@@ -332,6 +381,29 @@ module tb_synth;
     $display(
         "tb_synth: %0d tones, %0d generator indices, expecting %0d csum and %0d synth clip events",
         TONES, index_count, csum_clip_total, synth_clip_total);
+  endtask
+
+  task automatic load_load_run();
+    int file;
+    string load_dir;
+    load_dir = $sformatf("%s/t%0d/load", vectors, TONES);
+    file = $fopen({load_dir, "/counts.txt"}, "r");
+    if (file == 0 || $fscanf(
+            file, "%d %d %d", load_cycles, load_csum_total, load_synth_total
+        ) != 3) begin
+      $fatal(1, "tb_synth: cannot read %s/counts.txt", load_dir);
+    end
+    $fclose(file);
+    if (load_cycles > MAX_LOAD_CYCLES) begin
+      $fatal(1, "tb_synth: %0d load run cycles is more than the testbench holds", load_cycles);
+    end
+    $readmemh({load_dir, "/tick.hex"}, load_tick_mem, 0, load_cycles - 1);
+    $readmemh({load_dir, "/headroom.hex"}, load_headroom_mem, 0, load_cycles - 1);
+    $readmemh({load_dir, "/lanes.hex"}, load_lane_mem, 0, load_cycles * LANES - 1);
+    $readmemh({load_dir, "/dac.hex"}, load_dac_mem, 0, load_cycles * SAMPLES_PER_CYCLE - 1);
+    $readmemh({load_dir, "/flags.hex"}, load_flag_mem, 0, load_cycles - 1);
+    $display("tb_synth: load run of %0d cycles, expecting %0d csum and %0d synth clip events",
+             load_cycles, load_csum_total, load_synth_total);
   endtask
 
   // Measure the prototype response from the coefficient package
@@ -386,6 +458,7 @@ module tb_synth;
       $fatal(1, "tb_synth: +vectors=DIR is required");
     end
     load_bank();
+    load_load_run();
     measure_prototype();
 
     // Reset with idle inputs
@@ -398,6 +471,8 @@ module tb_synth;
     end
 
     // Run every index through and compare each cycle
+    // The outputs of a cycle are read at the clock edge that ends it, after the time base of
+    // the cycle is set, because the DAC port follows tick.settled without a register.
     last_cycle = 2 * (index_count + SYNTH_CLIP_LAG + 2);
     for (cycle = 0; cycle < last_cycle; cycle++) begin
       if (cycle > 0) begin
@@ -405,8 +480,9 @@ module tb_synth;
       end
       rst_n = 1'b1;
       set_tick(cycle, 1'b0);
-      check_outputs(cycle);
       drive_inputs(cycle);
+      @(posedge clk);
+      check_outputs(cycle);
       if (cycle % 200 == 0) begin
         $display("tb_synth: cycle %0d, index %0d, %0d errors", cycle, cycle / 2, errors);
       end
@@ -416,6 +492,46 @@ module tb_synth;
     $display("tb_synth: %0d csum clip events (expected %0d), %0d synth clip events (expected %0d)",
              csum_events, csum_clip_total, synth_events, synth_clip_total);
     if (csum_events != csum_clip_total || synth_events != synth_clip_total) begin
+      errors++;
+    end
+
+    // Reset again and run through two counter loads
+    @(negedge clk);
+    rst_n = 1'b0;
+    set_tick(0, 1'b1);
+    for (int l = 0; l < LANES; l++) begin
+      lane_values[l] = '0;
+    end
+    headroom = '0;
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      check_reset_outputs();
+    end
+
+    csum_events  = 0;
+    synth_events = 0;
+    for (cycle = 0; cycle < load_cycles; cycle++) begin
+      if (cycle > 0) begin
+        @(negedge clk);
+      end
+      rst_n = 1'b1;
+      tick = tick_t'(load_tick_mem[cycle]);
+      headroom = HEADROOM_BITS'(load_headroom_mem[cycle]);
+      for (int l = 0; l < LANES; l++) begin
+        lane_values[l] = load_lane_mem[cycle*LANES+l];
+      end
+      if (tick.load) begin
+        $display("tb_synth: load run cycle %0d loads the counter with %0d, %0d errors", cycle,
+                 tick.count, errors);
+      end
+      @(posedge clk);
+      check_load_outputs(cycle);
+    end
+
+    $display(
+        "tb_synth: load run %0d csum clip events (expected %0d), %0d synth clip events (expected %0d)",
+        csum_events, load_csum_total, synth_events, load_synth_total);
+    if (csum_events != load_csum_total || synth_events != load_synth_total) begin
       errors++;
     end
     if (errors != 0) begin
