@@ -56,7 +56,7 @@ For each channel c and generator index g, the sum S_c[g] adds the lane values of
 
 * X_c[g] = sat16(S_c[g] >>> h), separately for the real and imaginary part.
 
-X_c[g] is clipped when either part saturates. One csum clip event is counted for every generator index at which any channel is clipped.
+X_c[g] is clipped when either part saturates. One csum clip event is counted for every generator index at which any channel is clipped. The event of index g is counted in the second cycle of channel sample g + 9. An event whose counting cycle lies in channel samples 0 to 63 after reset, or from cycle t_L of a counter load until the first cycle of channel sample m0 + 64 (see Counter load), is not counted. When a load shortens channel sample g + 9 to one cycle, index g has no counting cycle and its event is not counted.
 
 The shift h in force for each generator index follows the rules in Settings changes below.
 
@@ -73,7 +73,7 @@ The output sample n = 8M + r (r = 0 to 7) is
 
 * y[n] = sat16(rnd(sum over i = 0..15 of g[r + 8i] x v_(M-i)[(r + 8i) mod 16], 14)).
 
-v of an index before the first running channel sample is zero, because idle lanes give zero. A synth clip event belongs to generator index M when any part of any v_M[p] saturates or any part of y[8M] to y[8M+7] saturates. One synth clip event is counted for every index with such an event.
+v of an index before the first running channel sample is zero, because idle lanes give zero. A synth clip event belongs to generator index M when any part of any v_M[p] saturates or any part of y[8M] to y[8M+7] saturates. One synth clip event is counted for every index with such an event. The event of index M is counted in the second cycle of channel sample M + 17, under the same rules as a csum clip event.
 
 Transform
 ---------
