@@ -423,19 +423,14 @@ module tbx_anly
   // after the load, because disable iff sees the values that follow the clock edge.
   localparam int unsigned OUTPUT_DELAY = FRONT_END_CYCLES + 1 + FFT_LATENCY;
 
-  logic [   TIME_BITS-1:0] count_before;
   logic [OUTPUT_DELAY-2:0] load_q;
   logic [OUTPUT_DELAY-1:0] load_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_before <= '0 - TIME_BITS'(SAMPLES_PER_CYCLE);
-      load_q       <= '0;
+      load_q <= '0;
     end else begin
-      count_before <= tick.count;
-      load_q <= {
-        load_q[OUTPUT_DELAY-3:0], tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)
-      };
+      load_q <= {load_q[OUTPUT_DELAY-3:0], tick.load};
     end
   end
 
@@ -445,7 +440,7 @@ module tbx_anly
 
   // Also skip on the neighbouring bit, because simulators differ in whether disable iff sees
   // the values before or after the clock edge.
-  assign load_seen = {load_q, tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)};
+  assign load_seen = {load_q, tick.load};
 
   a_flag_known :
   assert property (@(posedge clk) disable iff (checks_off) !$isunknown(out.ovr))

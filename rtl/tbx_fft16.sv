@@ -279,26 +279,20 @@ module tbx_fft16 #(
   // A load that shortens a channel sample can give two input cycles in a row, and in_valid shows
   // them TICK_DELAY cycles later. Bit k of load_q turns off the check that starts k cycles after
   // the load, because disable iff sees the values that follow the clock edge.
-  localparam int unsigned TIME_BITS = tbx_pkg::TIME_BITS;
-  localparam int unsigned STEP = tbx_pkg::SAMPLES_PER_CYCLE;
-
-  logic [ TIME_BITS-1:0] count_before;
   logic [TICK_DELAY-1:0] load_q;
   logic [  TICK_DELAY:0] load_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_before <= '0 - TIME_BITS'(STEP);
-      load_q       <= '0;
+      load_q <= '0;
     end else begin
-      count_before <= tick.count;
-      load_q       <= TICK_DELAY'({load_q, tick.count != count_before + TIME_BITS'(STEP)});
+      load_q <= TICK_DELAY'({load_q, tick.load});
     end
   end
 
   // Also skip on the neighbouring bit, because simulators differ in whether disable iff sees
   // the values before or after the clock edge.
-  assign load_seen = {load_q, tick.count != count_before + TIME_BITS'(STEP)};
+  assign load_seen = {load_q, tick.load};
 
   a_in_valid_spacing :
   assert property (@(posedge clk) disable iff (checks_off || load_seen[TICK_DELAY]

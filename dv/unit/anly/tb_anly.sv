@@ -197,6 +197,8 @@ module tb_anly;
     tick.count    = TIME_BITS'(SAMPLES_PER_CYCLE * cycle);
     tick.cs_first = (cycle % 2 == 0);
     tick.parity   = ((cycle / 2) % 2 == 1);
+    tick.load     = 1'b0;
+    tick.settled  = (cycle >= 2 * SETTLE_SAMPLES);
   endtask
 
   // Hold reset with junk on the ports, which must be ignored
@@ -211,6 +213,8 @@ module tb_anly;
       tick.count    = '0;
       tick.cs_first = 1'b1;
       tick.parity   = 1'b0;
+      tick.load     = 1'b0;
+      tick.settled  = 1'b0;
     end
     @(negedge clk);
     rst_n = 1'b1;
