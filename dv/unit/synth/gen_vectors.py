@@ -431,7 +431,7 @@ def write_load_run(out, tones, proto, rng):
         tick_rows.append((count << 4) | (int(first) << 3) | ((sample % 2) << 2) | (int(loading) << 1)
                          | int(settled))
 
-        # Lanes: old samples through the load, then the stretch's own indices
+        # Drive clipping samples of the old phase around each load, else the stretch's indices
         half = 0 if first else 1
         if any(load - 1 <= cycle < load + junk_cycles for load in loads):
             sign = 1 if (cycle // 4) % 2 == 0 else -1
@@ -475,16 +475,22 @@ def write_load_run(out, tones, proto, rng):
             csum_decision = settled and csum_clip
             synth_decision = settled and synth_clip
 
-    # Indices whose counting cycle falls on or after a load and that are never counted
+    # Check that every load meets clipped indices on both sides of its last counting cycle,
+    # and a DAC word that the port must hold back
     for stretch, load in enumerate(loads):
         scale = scales[stretch]
         sample = scale.count(load) // 8
-        for name, lag, clips in (("csum", CSUM_COUNT_LAG, scale.csum_clip), ("synth", SYNTH_COUNT_LAG, scale.synth_clip)):
+        kinds = [("synth", SYNTH_COUNT_LAG, scale.synth_clip)]
+        if tones >= 1024:
+            kinds.append(("csum", CSUM_COUNT_LAG, scale.csum_clip))
+        for name, lag, clips in kinds:
             last = sample - lag - 1
             cut = [g for g in range(last + 1, last + 4) if scale.row(g) is not None and clips[scale.row(g)]]
-            counted = scale.row(last) is not None and bool(clips[scale.row(last)])
-            print(f"  load at cycle {load}: last counted {name} index {last} (clipped {counted}), "
+            print(f"  load at cycle {load}: last counted {name} index {last}, "
                   f"clipped indices {cut} after it not counted")
+            assert clips[scale.row(last)] and cut, f"no {name} clip on both sides of the load"
+        held = [scale.sample(scale.count(load) + lane - PHASES * DAC_LAG) for lane in range(SAMPLES_PER_CYCLE)]
+        assert any(word != (0, 0) for word in held), "the bank output is zero in the load cycle"
 
     folder = out / f"t{tones}" / "load"
     folder.mkdir(parents=True, exist_ok=True)
