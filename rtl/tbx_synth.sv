@@ -7,7 +7,7 @@ module tbx_synth
   import tbx_pkg::DECIMATION;
   import tbx_pkg::SAMPLE_BITS;
   import tbx_pkg::SAMPLES_PER_CYCLE;
-  import tbx_pkg::TIME_BITS;
+  import tbx_pkg::SETTLE_SAMPLES;
   import tbx_pkg::tick_t;
   import tbx_pkg::conv_word_t;
   import tbx_pkg::csum_out_t;
@@ -58,68 +58,20 @@ module tbx_synth
   localparam int unsigned ROUNDED_BITS = ACC_BITS - Y_FRAC;
 
   localparam int unsigned LOW_BITS = Y_FRAC + 2;
-  localparam int unsigned CARRY_BITS = 3;
   localparam int unsigned ROUND_CARRY_BITS = 2;
   localparam logic [LOW_BITS-1:0] Y_HALF = LOW_BITS'(1 << (Y_FRAC - 1));
   localparam int unsigned TAP_SPLIT = 8;
-  localparam int unsigned HIGH_PP_BITS = SAMPLE_BITS - TAP_SPLIT + SAMPLE_BITS;
-  localparam int unsigned LOW_PP_BITS = TAP_SPLIT + 1 + SAMPLE_BITS;
-  localparam int unsigned PP_SHIFT = Y_FRAC - TAP_SPLIT;
   localparam logic signed [ROUNDED_BITS-1:0] Y_MAX = ROUNDED_BITS'((1 << (SAMPLE_BITS - 1)) - 1);
   localparam logic signed [ROUNDED_BITS-1:0] Y_MIN = -ROUNDED_BITS'(1 << (SAMPLE_BITS - 1));
 
   typedef logic signed [ROUNDED_BITS-1:0] high_t;
-  typedef logic [Y_FRAC-1:0] frac_t;
   typedef logic [LOW_BITS-1:0] low_t;
-  typedef logic signed [SAMPLE_BITS-1:0] sample_t;
 
-  // A tap's product, kept as the partial products of the high and the low byte of
-  // the tap: high * 2^TAP_SPLIT + low
-  typedef struct packed {
-    logic signed [HIGH_PP_BITS-1:0] high;
-    logic signed [LOW_PP_BITS-1:0]  low;
-  } pprod_t;
-
-  // A sum kept as high * 2^Y_FRAC + low, where the top bits of low are carries that
-  // the next level moves into its high half. Every add is then at most 17 bits.
+  // A sum kept as high * 2^Y_FRAC + low, as the adder tree leaves it
   typedef struct packed {
     high_t high;
     low_t  low;
   } part_t;
-
-  function automatic pprod_t multiply(input sample_t tap, input sample_t coeff);
-    logic signed [SAMPLE_BITS-TAP_SPLIT-1:0] tap_high;
-    logic signed [              TAP_SPLIT:0] tap_low;
-    pprod_t                                  product;
-    tap_high     = tap[SAMPLE_BITS-1:TAP_SPLIT];
-    tap_low      = {1'b0, tap[TAP_SPLIT-1:0]};
-    product.high = HIGH_PP_BITS'(tap_high) * HIGH_PP_BITS'(coeff);
-    product.low  = LOW_PP_BITS'(tap_low) * LOW_PP_BITS'(coeff);
-    return product;
-  endfunction
-
-  // Each of the four terms below the cut is under 2^Y_FRAC, so their sum fits low_t
-  function automatic part_t add_products(input pprod_t a, input pprod_t b);
-    frac_t a_high_cut;
-    frac_t b_high_cut;
-    part_t sum;
-    a_high_cut = {a.high[PP_SHIFT-1:0], TAP_SPLIT'(0)};
-    b_high_cut = {b.high[PP_SHIFT-1:0], TAP_SPLIT'(0)};
-    sum.high = high_t'(a.high >>> PP_SHIFT) + high_t'(b.high >>> PP_SHIFT)
-        + high_t'(a.low >>> Y_FRAC) + high_t'(b.low >>> Y_FRAC);
-    sum.low = low_t'(a_high_cut) + low_t'(b_high_cut) + low_t'(frac_t'(a.low))
-        + low_t'(frac_t'(b.low));
-    return sum;
-  endfunction
-
-  function automatic part_t add_parts(input part_t a, input part_t b);
-    logic  [CARRY_BITS-1:0] carries;
-    part_t                  sum;
-    carries  = CARRY_BITS'(a.low[LOW_BITS-1:Y_FRAC]) + CARRY_BITS'(b.low[LOW_BITS-1:Y_FRAC]);
-    sum.high = a.high + b.high + high_t'(carries);
-    sum.low  = low_t'(frac_t'(a.low)) + low_t'(frac_t'(b.low));
-    return sum;
-  endfunction
 
   // Rounding carries 0, 1 or 2 into the high half. The three high sums are formed
   // beside the low add and the carry picks one, so that the two adds do not chain.
@@ -139,11 +91,6 @@ module tbx_synth
     endcase
   endfunction
 
-  // The datapath is not reset, so the DAC word and the clip flags are held at rest for the
-  // first 64 channel samples, by when the pipeline holds only the zeros of idle lanes.
-  localparam int unsigned SETTLE_CYCLES = 128;
-  localparam int unsigned SETTLE_BITS = $clog2(SETTLE_CYCLES + 1);
-
   // Delay from v of an index to the clip decision of that index
   localparam int unsigned V_CLIP_DELAY = 8;
 
@@ -151,6 +98,7 @@ module tbx_synth
   logic signed [FFT_IN_BITS-1:0] rotated_im[CHANNELS];
   logic fft_in_valid;
   logic fft_out_valid;
+  logic tap_first;
   logic signed [FFT_OUT_BITS-1:0] f_re[CHANNELS];
   logic signed [FFT_OUT_BITS-1:0] f_im[CHANNELS];
 
@@ -163,14 +111,6 @@ module tbx_synth
   logic signed [SAMPLE_BITS-1:0] history_im[TAPS][CHANNELS];
   logic v_clip;
 
-  pprod_t product_re[LANES][TAPS];
-  pprod_t product_im[LANES][TAPS];
-  part_t level1_re[LANES][TAPS/2];
-  part_t level1_im[LANES][TAPS/2];
-  part_t level2_re[LANES][TAPS/4];
-  part_t level2_im[LANES][TAPS/4];
-  part_t level3_re[LANES][TAPS/8];
-  part_t level3_im[LANES][TAPS/8];
   part_t total_re[LANES];
   part_t total_im[LANES];
   logic signed [ROUNDED_BITS-1:0] rounded_re[LANES];
@@ -178,10 +118,9 @@ module tbx_synth
   logic [LANES-1:0] sample_clip;
 
   conv_word_t dac;
+  conv_word_t dac_port;
   conv_word_t loopback_early;
   conv_word_t loopback;
-  logic [SETTLE_BITS-1:0] settle_count;
-  logic settled;
   logic [V_CLIP_DELAY-1:0] v_clip_delay;
   logic y_clip;
   logic y_clip_early;
@@ -191,7 +130,7 @@ module tbx_synth
   logic tick_unused;
   logic in_unused;
 
-  assign tick_unused = ^tick.count;
+  assign tick_unused = ^{tick.count, tick.load};
   assign in_unused   = in.clip ^ in.clip_event;
 
   // Negate odd channels of odd indices. M is nine channel samples behind the present one,
@@ -213,6 +152,17 @@ module tbx_synth
       fft_in_valid <= 1'b0;
     end else begin
       fft_in_valid <= tick.cs_first;
+    end
+  end
+
+  // Keep a copy of the channel-sample phase for the tap selects
+  // The copy follows the time base one cycle late, so it is wrong in a load cycle that moves the
+  // phase. The products of that cycle reach the DAC port only while it is held at zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_first <= 1'b1;
+    end else begin
+      tap_first <= !tick.cs_first;
     end
   end
 
@@ -267,41 +217,56 @@ module tbx_synth
 
   // Multiply by the prototype: phases 0 to 3 in the second cycle, 4 to 7 in the first
   for (genvar q = 0; q < LANES; q++) begin : g_lane
+    logic signed [SAMPLE_BITS-1:0] coeff [TAPS];
+    logic signed [SAMPLE_BITS-1:0] tap_re[TAPS];
+    logic signed [SAMPLE_BITS-1:0] tap_im[TAPS];
+    part_t                         sum_re;
+    part_t                         sum_im;
+
     for (genvar i = 0; i < TAPS; i++) begin : g_tap
       localparam int unsigned POINT = (q + DECIMATION * i) % CHANNELS;
       localparam logic signed [SAMPLE_BITS-1:0] COEFF_EARLY = PROTO[q+DECIMATION*i];
       localparam logic signed [SAMPLE_BITS-1:0] COEFF_LATE = PROTO[q+LANES+DECIMATION*i];
 
-      logic signed [SAMPLE_BITS-1:0] coeff;
-      logic signed [SAMPLE_BITS-1:0] tap_re;
-      logic signed [SAMPLE_BITS-1:0] tap_im;
-
-      assign coeff  = tick.cs_first ? COEFF_LATE : COEFF_EARLY;
-      assign tap_re = tick.cs_first ? history_re[i][POINT+LANES] : history_re[i][POINT];
-      assign tap_im = tick.cs_first ? history_im[i][POINT+LANES] : history_im[i][POINT];
-
-      always_ff @(posedge clk) begin
-        product_re[q][i] <= multiply(tap_re, coeff);
-        product_im[q][i] <= multiply(tap_im, coeff);
-      end
+      assign coeff[i]  = tap_first ? COEFF_LATE : COEFF_EARLY;
+      assign tap_re[i] = tap_first ? history_re[i][POINT+LANES] : history_re[i][POINT];
+      assign tap_im[i] = tap_first ? history_im[i][POINT+LANES] : history_im[i][POINT];
     end
 
     // Add the sixteen taps in pairs
+    tbx_split_tree #(
+        .PRODUCTS (TAPS),
+        .DATA_BITS(SAMPLE_BITS),
+        .COEF_BITS(SAMPLE_BITS),
+        .SPLIT    (TAP_SPLIT),
+        .FRAC     (Y_FRAC),
+        .HIGH_BITS(ROUNDED_BITS)
+    ) u_tree_re (
+        .clk     (clk),
+        .data    (tap_re),
+        .coef    (coeff),
+        .sum_high(sum_re.high),
+        .sum_low (sum_re.low)
+    );
+
+    tbx_split_tree #(
+        .PRODUCTS (TAPS),
+        .DATA_BITS(SAMPLE_BITS),
+        .COEF_BITS(SAMPLE_BITS),
+        .SPLIT    (TAP_SPLIT),
+        .FRAC     (Y_FRAC),
+        .HIGH_BITS(ROUNDED_BITS)
+    ) u_tree_im (
+        .clk     (clk),
+        .data    (tap_im),
+        .coef    (coeff),
+        .sum_high(sum_im.high),
+        .sum_low (sum_im.low)
+    );
+
     always_ff @(posedge clk) begin
-      for (int j = 0; j < TAPS / 2; j++) begin
-        level1_re[q][j] <= add_products(product_re[q][2*j], product_re[q][2*j+1]);
-        level1_im[q][j] <= add_products(product_im[q][2*j], product_im[q][2*j+1]);
-      end
-      for (int j = 0; j < TAPS / 4; j++) begin
-        level2_re[q][j] <= add_parts(level1_re[q][2*j], level1_re[q][2*j+1]);
-        level2_im[q][j] <= add_parts(level1_im[q][2*j], level1_im[q][2*j+1]);
-      end
-      for (int j = 0; j < TAPS / 8; j++) begin
-        level3_re[q][j] <= add_parts(level2_re[q][2*j], level2_re[q][2*j+1]);
-        level3_im[q][j] <= add_parts(level2_im[q][2*j], level2_im[q][2*j+1]);
-      end
-      total_re[q] <= add_parts(level3_re[q][0], level3_re[q][1]);
-      total_im[q] <= add_parts(level3_im[q][0], level3_im[q][1]);
+      total_re[q] <= sum_re;
+      total_im[q] <= sum_im;
     end
 
     // Round off the coefficient fraction
@@ -313,20 +278,19 @@ module tbx_synth
     assign sample_clip[q] = (rounded_re[q] > Y_MAX) || (rounded_re[q] < Y_MIN) ||
         (rounded_im[q] > Y_MAX) || (rounded_im[q] < Y_MIN);
 
-    // Saturate into the DAC word, which reads zero in reset and until the pipeline has filled
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        dac[q] <= '0;
-      end else if (!settled) begin
-        dac[q] <= '0;
-      end else begin
-        dac[q].re <= SAMPLE_BITS'(
-            (rounded_re[q] > Y_MAX) ? Y_MAX : (rounded_re[q] < Y_MIN) ? Y_MIN : rounded_re[q]);
-        dac[q].im <= SAMPLE_BITS'(
-            (rounded_im[q] > Y_MAX) ? Y_MAX : (rounded_im[q] < Y_MIN) ? Y_MIN : rounded_im[q]);
-      end
+    // Saturate into the DAC word
+    always_ff @(posedge clk) begin
+      dac[q].re <= SAMPLE_BITS'(
+          (rounded_re[q] > Y_MAX) ? Y_MAX : (rounded_re[q] < Y_MIN) ? Y_MIN : rounded_re[q]);
+      dac[q].im <= SAMPLE_BITS'(
+          (rounded_im[q] > Y_MAX) ? Y_MAX : (rounded_im[q] < Y_MIN) ? Y_MIN : rounded_im[q]);
     end
   end
+
+  // Drive zero while the time base settles
+  // The gate follows the last register, because the port must read zero in the load cycle
+  // itself, and the time base shows the load no earlier than that cycle.
+  assign dac_port = tick.settled ? dac : '0;
 
   // Delay the DAC word to the loopback tap
   always_ff @(posedge clk or negedge rst_n) begin
@@ -334,21 +298,10 @@ module tbx_synth
       loopback_early <= '0;
       loopback <= '0;
     end else begin
-      loopback_early <= dac;
+      loopback_early <= dac_port;
       loopback <= loopback_early;
     end
   end
-
-  // Count out the cycles after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_count <= '0;
-    end else if (!settled) begin
-      settle_count <= settle_count + 1'b1;
-    end
-  end
-
-  assign settled = (settle_count == SETTLE_BITS'(SETTLE_CYCLES));
 
   // Gather v and y saturation of one index
   assign index_clip = v_clip_delay[V_CLIP_DELAY-1] || y_clip_early || y_clip;
@@ -362,18 +315,18 @@ module tbx_synth
       clip_event <= 1'b0;
     end else begin
       v_clip_delay <= {v_clip_delay[V_CLIP_DELAY-2:0], v_clip};
-      y_clip <= settled && (|sample_clip);
+      y_clip <= |sample_clip;
       if (tick.cs_first) begin
         y_clip_early <= y_clip;
       end else begin
-        clip <= settled && index_clip;
+        clip <= tick.settled && index_clip;
       end
-      clip_event <= settled && !tick.cs_first && index_clip;
+      clip_event <= tick.settled && !tick.cs_first && index_clip;
     end
   end
 
   always_comb begin
-    out.dac = dac;
+    out.dac = dac_port;
     out.loopback = loopback;
     out.clip = clip;
     out.clip_event = clip_event;
@@ -387,33 +340,58 @@ module tbx_synth
   // fft_out_valid follows tick.cs_first by VALID_DELAY cycles, so after a load that moves the
   // channel-sample phase it keeps the old phase for VALID_DELAY cycles. Bit k of load_q turns off
   // the check of the cycle k cycles after the load, because disable iff sees the values that
-  // follow the clock edge.
+  // follow the clock edge. The load cycle itself is skipped too, because simulators differ in
+  // whether disable iff sees the values before or after the edge.
   localparam int unsigned VALID_DELAY = 8;
+  localparam int unsigned SETTLE_CYCLES = 2 * SETTLE_SAMPLES;
+  localparam int unsigned QUIET_BITS = $clog2(SETTLE_CYCLES + 1);
 
-  logic [  TIME_BITS-1:0] count_before;
   logic [VALID_DELAY-1:0] load_q;
-  logic                   load_now;
+  logic [ QUIET_BITS-1:0] quiet_left;
+  logic                   quiet;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_before <= '0 - TIME_BITS'(SAMPLES_PER_CYCLE);
-      load_q       <= '0;
+      load_q <= '0;
     end else begin
-      count_before <= tick.count;
-      load_q <= {
-        load_q[VALID_DELAY-2:0], tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)
-      };
+      load_q <= {load_q[VALID_DELAY-2:0], tick.load};
     end
   end
 
-  // Also skip on the load cycle itself, because simulators differ in whether disable iff sees
-  // the values before or after the clock edge.
-  assign load_now = tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE);
+  // Count the quiet cycles after reset and after each load apart from the time base
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_left <= QUIET_BITS'(SETTLE_CYCLES);
+    end else if (tick.load) begin
+      quiet_left <= QUIET_BITS'(SETTLE_CYCLES - 1);
+    end else if (quiet_left != '0) begin
+      quiet_left <= quiet_left - 1'b1;
+    end
+  end
+
+  assign quiet = tick.load || quiet_left != '0;
 
   a_history_phase :
-  assert property (@(posedge clk) disable iff (checks_off || load_now || load_q != '0)
+  assert property (@(posedge clk) disable iff (checks_off || tick.load || load_q != '0)
       fft_out_valid |-> tick.cs_first)
   else $error("tbx_synth: transform output off the channel-sample phase");
+
+  a_tap_phase :
+  assert property (@(posedge clk) disable iff (checks_off || tick.load || load_q[0])
+      tap_first == tick.cs_first)
+  else $error("tbx_synth: the tap phase differs from the time base");
+
+  a_settled_after_load :
+  assert property (@(posedge clk) disable iff (checks_off) tick.settled == !quiet)
+  else $error("tbx_synth: the time base settles at other times than 64 channel samples from a load");
+
+  a_dac_zero_quiet :
+  assert property (@(posedge clk) disable iff (checks_off) quiet |-> out.dac == '0)
+  else $error("tbx_synth: DAC word while the time base settles");
+
+  a_no_event_quiet :
+  assert property (@(posedge clk) disable iff (checks_off) quiet |=> !out.clip_event)
+  else $error("tbx_synth: clip event counted while the time base settles");
 
   a_input_steady :
   assert property (@(posedge clk) disable iff (checks_off) !tick.cs_first |-> $stable(in.chan))
@@ -442,10 +420,6 @@ module tbx_synth
       out.dac, 2
   )))
   else $error("tbx_synth: loopback is not the DAC word two cycles late");
-
-  a_dac_zero_unsettled :
-  assert property (@(posedge clk) disable iff (checks_off) !settled |=> (out.dac == '0))
-  else $error("tbx_synth: DAC word before the pipeline filled");
 `endif
 
 endmodule
