@@ -676,6 +676,26 @@ module tbx_time
   assert property (@(posedge clk) disable iff (checks_off) load_go |=> !desc_push.push)
   else $error("tbx_time: descriptor pushed in the load cycle");
 
+  // Settle SETTLE_SAMPLES channel samples after reset or the last load
+  logic [TIME_BITS-1:0] settle_origin;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_origin <= '0;
+    end else if (tick.load) begin
+      settle_origin <= tick.count;
+    end
+  end
+
+  a_settle_falls_at_load :
+  assert property (@(posedge clk) disable iff (checks_off) $fell(tick.settled) |-> tick.load)
+  else $error("tbx_time: settled cleared away from a load");
+
+  a_settle_span :
+  assert property (@(posedge clk) disable iff (checks_off) $rose(tick.settled) |->
+      tick.count == settle_origin + TIME_BITS'(DECIMATION * SETTLE_SAMPLES))
+  else $error("tbx_time: settled away from SETTLE_SAMPLES channel samples after reset or a load");
+
   a_load_not_stopping :
   assert property (@(posedge clk) disable iff (checks_off) take |-> !stop_counting)
   else $error("tbx_time: PPS start taken while stopping");
