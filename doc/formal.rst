@@ -1,7 +1,7 @@
 Formal verification
 ===================
 
-Six units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write, the gate on window starts and the PPS qualifier's recovery from a missing pulse. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation.
+Six units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write, the gate on window starts, and the PPS qualifier's recovery from a missing pulse and its expected time after a counter load. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation.
 
 A property that needs a choice, such as the descriptor or beat to follow, takes it from a free harness input, so the proof covers every choice. A proof is unbounded when PDR or k-induction closes it. Otherwise it is a bounded model check from reset, and the depth in cycles is given in the ``.sby`` file and in the tables below.
 
@@ -84,10 +84,10 @@ Results
      - while locked, a pulse of valid width that began within the tolerance of the expected time qualifies, so after a missing pulse the next good pulse is taken
      - bounded (BMC, depth 26)
    * - ``accept``, ``events``, ``state``
-     - qualification, the runt, outside, miss and re-acquisition events, the lock and the captured time equal those of a reference that keeps the expected time as an absolute 64-bit value
+     - qualification, the runt, outside, miss and re-acquisition events, the lock and the captured time equal those of a reference that keeps the expected time as an absolute 64-bit value. At a counter load the reference sets it to T0 - 4(W + 3) + Tp, one period after the start pulse on the new scale.
      - bounded (BMC, depth 26)
    * - ``after_miss`` (cover)
-     - a miss followed by a qualified pulse is reached, at step 16, so the depth holds the whole case
+     - a miss followed by a qualified pulse is reached, at step 11, so the depth holds the whole case
      - reached
 
 .. list-table:: Frame builder (``tbx_pkt``, 16 tones, 12-beat frames)
@@ -156,7 +156,7 @@ Every harness holds reset in the first cycle and releases it for good. The other
    * - ``tbx_time``
      - a start or an arm only while ``start_allowed``, never a start with a stop or an arm with a disarm, a delay of at least ``DELAY_MIN``, legal window lengths and load times, the pulse input free
    * - ``tbx_pps``
-     - the settings fixed from reset, PPS enabled no earlier than three cycles after reset, a miss limit of 0 to 3, counter loads in any cycle to any multiple of 16 below 4,096, the pulse input free
+     - the settings fixed from reset as constants, PPS enabled no earlier than three cycles after reset, a miss limit of 0 to 3, counter loads in any cycle to any multiple of 16 below 4,096, the pulse input free
    * - ``tbx_pkt``
      - records 1 to 18 cycles after each take (the demodulators' 8 and the monitor's 10), T of them without a gap and with the header held, ``frame_ready`` and ``tready`` free
    * - ``tbx_demod``
@@ -169,5 +169,7 @@ Not proved
 
 - The frame builder's framing, order and completion bound are proved only to the depths given, which cover the first frame or two after reset. The PDR and k-induction attempts did not converge within the time limit.
 - The result hand-off is proved only to 300 cycles, three windows of the shortest length.
+- The PPS proof runs at a width of 2 only. You can run it at another width by adding ``-G WIDTH=<w>`` to the ``read_slang`` line of ``dv/formal/tbx_pps.sby``, and widths 0, 1 and 3 pass to the same depth.
+- The load three cycles after the start pulse's decision, which places a pulse one period after the start pulse on the expected time, is checked only in simulation, by the assertions ``a_load_after_take`` of ``tbx_time`` and ``a_load_after_pulse`` of ``tbx_pps``.
 - The limit of three descriptors in flight between the sequencer and the demodulators is not proved. It depends on the reference delay in ``tbx_tone``, which is outside these harnesses, and is checked in simulation by the overflow assertion of ``tbx_desc_fifo``.
 - The 1,024-tone build, data values (accumulator sums, CRC, frame contents) and reset in mid-operation are not covered by the proofs. The concurrent checkers see the 1,024-tone build in the unit testbenches of ``tbx_regs`` and ``tbx_pkt``, and a reset in mid-traffic in the case ``reset_mid_traffic``.

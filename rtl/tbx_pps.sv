@@ -8,7 +8,9 @@ module tbx_pps
     parameter cfg_t CFG   = CFG_PRODUCT,
     /* verilator lint_on UNUSEDPARAM */
     parameter type  req_t = pps_cfg_t,
-    parameter type  rsp_t = pps_status_t
+    parameter type  rsp_t = pps_status_t,
+    // Cycles from the one after a start pulse's decision to the first on the loaded count
+    parameter int unsigned LOAD_STEPS = 3
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -28,6 +30,7 @@ module tbx_pps
   localparam int unsigned WIDTH_BITS = 16;
   localparam int unsigned MISS_BITS = 8;
   localparam logic signed [DIST_BITS-1:0] STEP = DIST_BITS'(SAMPLES_PER_CYCLE);
+  localparam logic signed [DIST_BITS-1:0] LOAD_LAG = DIST_BITS'(LOAD_STEPS * SAMPLES_PER_CYCLE);
 
   localparam int unsigned PART_BITS = 12;
   localparam int unsigned MID_BITS = 11;
@@ -57,6 +60,7 @@ module tbx_pps
   dist_t                  tolerance;
   dist_t                  tolerance_neg;
   dist_t                  after_qualify;
+  dist_t                  after_load;
   dist_t                  step_upper;
   dist_t                  step_below;
   dist_t                  miss_upper;
@@ -64,6 +68,7 @@ module tbx_pps
   dist_t                  owed_upper;
   dist_t                  owed_below;
   logic                   load_upper;
+  logic                   load_below;
   dist_t                  threshold_base        [THRESHOLDS];
   dist_t                  threshold_period_not  [THRESHOLDS];
   dist_t                  threshold_sum         [THRESHOLDS];
@@ -185,7 +190,8 @@ module tbx_pps
   // of the period register off the adder inputs. Every copy equals ~period in every cycle.
   // The settings only change while PPS is disabled, and the enable write lands at least two
   // cycles after the last of them. The first pulse can then use the second step, the third is
-  // needed only after a lock and the fourth only after two misses in a row.
+  // needed only after a lock and the fourth only after two misses in a row. A load comes at
+  // least three cycles after a lock, so the distance after a load may take the third step.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       width_one             <= 1'b1;
@@ -199,6 +205,7 @@ module tbx_pps
       tolerance             <= '0;
       tolerance_neg         <= '0;
       after_qualify         <= '0;
+      after_load            <= '0;
       step_upper            <= '0;
       step_below            <= '0;
       miss_upper            <= '0;
@@ -206,6 +213,7 @@ module tbx_pps
       owed_upper            <= '0;
       owed_below            <= '0;
       load_upper            <= 1'b0;
+      load_below            <= 1'b0;
       qualify_upper         <= 1'b0;
       qualify_below         <= 1'b0;
     end else begin
@@ -224,13 +232,15 @@ module tbx_pps
           ~(cfg.min_width == '0 ? STEP : DIST_BITS'({cfg.min_width, 2'b00})),
           1'b1
       );
+      after_load <= add_parts(after_qualify, -LOAD_LAG, 1'b0);
       step_upper <= add_parts(tolerance, STEP, 1'b0);
       step_below <= add_parts(tolerance_neg, STEP, 1'b0);
       miss_upper <= threshold_sum[0];
       miss_below <= threshold_sum[1];
       owed_upper <= threshold_sum[2];
       owed_below <= threshold_sum[3];
-      load_upper <= (period <= tolerance);
+      load_upper <= (after_load <= tolerance);
+      load_below <= (after_load < tolerance_neg);
       qualify_upper <= (after_qualify <= tolerance);
       qualify_below <= (after_qualify < tolerance_neg);
     end
@@ -284,7 +294,8 @@ module tbx_pps
   // Track the expected time as a distance from the counter
   // A miss adds its period one cycle late, so the add only waits for a flop. The window flags
   // are exact from the next cycle, because they compare against thresholds that already allow
-  // for the periods still owed.
+  // for the periods still owed. A load places the expected time one period after the start
+  // pulse on the new scale, LOAD_STEPS cycles closer than after the pulse's own decision.
   assign distance = distance_held + (owed ? period : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -294,10 +305,10 @@ module tbx_pps
       upper_ok      <= 1'b0;
       below         <= 1'b0;
     end else if (load) begin
-      distance_held <= period;
+      distance_held <= after_load;
       owed          <= 1'b0;
       upper_ok      <= load_upper;
-      below         <= 1'b0;
+      below         <= load_below;
     end else if (accept_wide) begin
       distance_held <= after_qualify;
       owed          <= 1'b0;
@@ -418,6 +429,16 @@ module tbx_pps
   ) [* 6] |-> thresholds_plain)
   else $error("tbx_pps: threshold off its plain sum");
 
+  // Check the distance after a load against its plain sum
+  logic [WIDTH_BITS-1:0] width_counted;
+  assign width_counted = (cfg.min_width == '0) ? WIDTH_BITS'(1) : cfg.min_width;
+
+  a_load_distance_settled :
+  assert property (@(posedge clk) disable iff (checks_off) $stable(
+      {cfg.period, cfg.min_width}
+  ) [* 4] |-> after_load == DIST_BITS'(cfg.period) - STEP * DIST_BITS'(width_counted) - LOAD_LAG)
+  else $error("tbx_pps: load distance off its plain sum");
+
   // Keep the expected time at most one period ahead
   a_distance_bounded :
   assert property (@(posedge clk) disable iff (checks_off || !cfg.enable) locked |-> distance <= period)
@@ -435,6 +456,14 @@ module tbx_pps
       distance
   ) - STEP + period)
   else $error("tbx_pps: miss did not advance the expected time");
+
+  // Put a pulse one period after the start pulse on the expected time
+  // The start pulse's decision comes LOAD_STEPS cycles before the load, as the sequencer takes it.
+  a_load_after_pulse :
+  assert property (@(posedge clk) disable iff (checks_off) accept ##LOAD_STEPS load |=>
+      distance == DIST_BITS'($past(rise ? count : pulse_time, LOAD_STEPS + 1)
+      + TIME_BITS'(cfg.period) - $past(count) - TIME_BITS'(SAMPLES_PER_CYCLE)))
+  else $error("tbx_pps: expected time after a load is not one period after the start pulse");
 `endif
 
 endmodule

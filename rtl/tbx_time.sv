@@ -468,9 +468,10 @@ module tbx_time
 
   // Qualify the pulses
   tbx_pps #(
-      .CFG  (CFG),
-      .req_t(pps_cfg_t),
-      .rsp_t(pps_status_t)
+      .CFG       (CFG),
+      .req_t     (pps_cfg_t),
+      .rsp_t     (pps_status_t),
+      .LOAD_STEPS(LOAD_STEPS)
   ) u_pps (
       .clk   (clk),
       .rst_n (rst_n),
@@ -675,6 +676,10 @@ module tbx_time
   a_load_no_push :
   assert property (@(posedge clk) disable iff (checks_off) load_go |=> !desc_push.push)
   else $error("tbx_time: descriptor pushed in the load cycle");
+
+  a_load_after_take :
+  assert property (@(posedge clk) disable iff (checks_off) take |-> ##LOAD_STEPS load_go)
+  else $error("tbx_time: load not LOAD_STEPS cycles after the pulse decision");
 
   // Settle SETTLE_SAMPLES channel samples after reset or the last load
   logic [TIME_BITS-1:0] settle_origin;

@@ -12,9 +12,6 @@ module tbx_pps_formal
     input logic                 rst_n,
     input logic                 pps,
     input logic                 enable,
-    input logic [         15:0] min_width,
-    input logic [         31:0] period,
-    input logic [         15:0] tolerance,
     input logic [          7:0] miss_limit,
     input logic                 load,
     input logic [TIME_BITS-1:0] load_time
@@ -22,6 +19,7 @@ module tbx_pps_formal
 
   localparam int unsigned HIGH_BITS = 17;
   localparam int unsigned SETTLE = 3;
+  localparam int unsigned LOAD_STEPS = 3;
 
   pps_cfg_t                    cfg;
   pps_status_t                 status;
@@ -29,12 +27,19 @@ module tbx_pps_formal
   logic        [TIME_BITS-1:0] count;
   logic                        started = 1'b0;
   logic        [          1:0] settle = '0;
-  pps_cfg_t                    held;
+  logic        [         15:0] min_width;
+  logic        [         31:0] period;
+  logic        [         15:0] tolerance;
 
-  // Settings fixed from reset, within a small period
+  // Fix the settings from reset, within a small period
+  // They are constants rather than assumed values, so that the qualifier's threshold and load
+  // arithmetic folds away and the bounded check stays well inside its time limit.
+  assign min_width = 16'(WIDTH);
+  assign period    = 32'(PERIOD);
+  assign tolerance = 16'(TOLERANCE);
+
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    if (!started) held <= cfg;
     if (rst_n && settle != 2'(SETTLE)) settle <= settle + 1'b1;
   end
 
@@ -48,16 +53,8 @@ module tbx_pps_formal
     cfg.load_time  = load_time;
     if (!started) assume (!rst_n);
     else assume (rst_n);
-    assume (period == 32'(PERIOD));
-    assume (tolerance == 16'(TOLERANCE));
-    assume (min_width == 16'(WIDTH));
     assume (miss_limit <= 8'd3);
     assume (load_time[3:0] == '0 && load_time[TIME_BITS-1:LOAD_BITS] == '0);
-    if (started) begin
-      assume (min_width == held.min_width);
-      assume (period == held.period);
-      assume (tolerance == held.tolerance);
-    end
     if (settle != 2'(SETTLE)) assume (!enable);
   end
 
@@ -93,6 +90,7 @@ module tbx_pps_formal
   logic        [TIME_BITS-1:0] expected;
   logic        [TIME_BITS-1:0] captured;
   logic        [HIGH_BITS-1:0] width;
+  logic        [TIME_BITS-3:0] lead;
   logic signed [TIME_BITS-1:0] gap;
   logic signed [TIME_BITS-1:0] window_half;
   logic                        rise;
@@ -113,6 +111,7 @@ module tbx_pps_formal
   logic                        missed_once;
 
   assign width = (min_width == '0) ? HIGH_BITS'(1) : HIGH_BITS'(min_width);
+  assign lead = (TIME_BITS - 2)'(width) + (TIME_BITS - 2)'(LOAD_STEPS);
   assign gap = signed'(expected - count);
   assign window_half = TIME_BITS'(tolerance);
   assign rise = enable && p && !p_before;
@@ -158,7 +157,8 @@ module tbx_pps_formal
       if (!enable || load) measuring <= 1'b0;
       else if (rise) measuring <= (width != HIGH_BITS'(1));
       else if (measuring) measuring <= p && !decided;
-      if (load) expected <= load_time + TIME_BITS'(period);
+      // Place the start pulse on the new scale, W + LOAD_STEPS cycles before the loaded count
+      if (load) expected <= load_time + TIME_BITS'(period) - {lead, 2'b00};
       else if (model_accept) expected <= (rise ? count : pulse_at) + TIME_BITS'(period);
       else if (model_miss) expected <= expected + TIME_BITS'(period);
       if (!enable) begin

@@ -14,6 +14,7 @@ module tbx_pps_sva
 );
 
   localparam int unsigned HIGH_BITS = 17;
+  localparam int unsigned LOAD_STEPS = 3;
 
   // Reference qualifier on absolute times
   logic                        p;
@@ -27,6 +28,7 @@ module tbx_pps_sva
   logic        [TIME_BITS-1:0] expected;
   logic        [TIME_BITS-1:0] captured;
   logic        [HIGH_BITS-1:0] width;
+  logic        [TIME_BITS-3:0] lead;
   logic signed [TIME_BITS-1:0] gap;
   logic signed [TIME_BITS-1:0] tolerance;
   logic                        rise;
@@ -41,6 +43,7 @@ module tbx_pps_sva
   logic                        claim;
 
   assign width = (cfg.min_width == '0) ? HIGH_BITS'(1) : HIGH_BITS'(cfg.min_width);
+  assign lead = (TIME_BITS - 2)'(width) + (TIME_BITS - 2)'(LOAD_STEPS);
   assign gap = signed'(expected - count);
   assign tolerance = TIME_BITS'(cfg.tolerance);
   assign rise = cfg.enable && p && !p_before;
@@ -82,8 +85,8 @@ module tbx_pps_sva
       else if (rise) measuring <= (width != HIGH_BITS'(1));
       else if (measuring) measuring <= p && !decided;
 
-      // Expected time
-      if (load) expected <= cfg.load_time + TIME_BITS'(cfg.period);
+      // Expected time, after a load one period after the start pulse on the new scale
+      if (load) expected <= cfg.load_time + TIME_BITS'(cfg.period) - {lead, 2'b00};
       else if (model_accept) expected <= (rise ? count : pulse_at) + TIME_BITS'(cfg.period);
       else if (model_miss) expected <= expected + TIME_BITS'(cfg.period);
 
@@ -106,10 +109,10 @@ module tbx_pps_sva
     end
   end
 
-  // No lockout: a pulse of valid width that began in_window the window qualifies
+  // Take every pulse of valid width that began inside the window
   a_no_lockout :
   assert property (@(posedge clk) disable iff (!rst_n) (decided && locked && window) |-> accept)
-  else $error("PPS pulse in_window the window did not qualify");
+  else $error("PPS pulse inside the window did not qualify");
 
   a_accept :
   assert property (@(posedge clk) disable iff (!rst_n) accept == model_accept)
