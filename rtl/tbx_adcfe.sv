@@ -12,7 +12,7 @@ module tbx_adcfe
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
-    // Only the channel-sample phase of the time base is used
+    // The count and the settled flag are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  tick_t                              tick,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -92,6 +92,7 @@ module tbx_adcfe
   logic        [       STAGE_OUT:1] valid_q;
   logic        [       STAGE_OUT:1] first_q;
   logic        [       STAGE_OUT:1] parity_q;
+  logic        [    STAGE_OFFSET:2] before_load_q;
   logic        [         LANES-1:0] ovr_q          [                 1:STAGE_OUT];
   req_t                             cfg_q          [               1:STAGE_ROUND];
 
@@ -177,10 +178,11 @@ module tbx_adcfe
   // Carry control down the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q     <= '0;
-      first_q     <= '0;
-      parity_q    <= '0;
-      ovr_event_q <= 1'b0;
+      valid_q       <= '0;
+      first_q       <= '0;
+      parity_q      <= '0;
+      before_load_q <= '0;
+      ovr_event_q   <= 1'b0;
       for (int stage = 1; stage <= STAGE_OUT; stage++) begin
         ovr_q[stage] <= '0;
       end
@@ -191,6 +193,7 @@ module tbx_adcfe
       valid_q             <= {valid_q[STAGE_OUT-1:1], 1'b1};
       first_q             <= {first_q[STAGE_OUT-1:1], tick.cs_first};
       parity_q            <= {parity_q[STAGE_OUT-1:1], tick.parity};
+      before_load_q       <= {before_load_q[STAGE_OFFSET-1:2], tick.load};
       ovr_event_q         <= |sel_ovr;
       ovr_q[1]            <= adc_ovr;
       ovr_q[STAGE_SELECT] <= sel_ovr;
@@ -282,7 +285,11 @@ module tbx_adcfe
   end
 
   // Update the estimate once per channel sample
-  assign est_update = valid_q[STAGE_OFFSET] && !first_q[STAGE_OFFSET];
+  // Skip the update of the channel sample that holds the cycle before a load. That cycle's word
+  // is in stage 1 when tick.load is seen, so its mark enters at stage 2. When it is a first word,
+  // the load has cut its channel sample to one cycle, which has no update to skip.
+  assign est_update = valid_q[STAGE_OFFSET] && !first_q[STAGE_OFFSET]
+      && !before_load_q[STAGE_OFFSET];
 
   // The estimate stays inside the range of its inputs, so the sum is taken
   // modulo 2^32. est_half_q runs 2^15 above it and gives the rounded offset.
@@ -398,14 +405,17 @@ module tbx_adcfe
   logic [TIME_BITS-1:0] count_before;
   logic [  STAGE_OUT:0] jump_q;
   logic                 jump_now;
+  logic [STAGE_OFFSET:0] load_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_before <= '0;
       jump_q       <= '0;
+      load_seen_q  <= '0;
     end else begin
       count_before <= tick.count;
       jump_q <= {jump_q[STAGE_OUT-1:0], jump_now};
+      load_seen_q <= {load_seen_q[STAGE_OFFSET-1:0], tick.load};
     end
   end
 
@@ -442,6 +452,18 @@ module tbx_adcfe
         * IQ_SUM_BITS'($signed(cfg_q[STAGE_ROUND].iq_phase)))
     else $error("tbx_adcfe: I/Q sum differs from the whole products in lane %0d", lane);
   end
+
+  // Correct channel sample m0 with the estimate of the channel sample before the load
+  // Follow the load through a reset shift register rather than $past, so that a random value
+  // from before reset never reaches these checks.
+  a_load_skips_update :
+  assert property (@(posedge clk) disable iff (checks_off) load_seen_q[STAGE_OFFSET - 1] |->
+      $stable({est_re_q, est_im_q, est_half_re_q, est_half_im_q}))
+  else $error("tbx_adcfe: estimate updated by the channel sample before a load");
+
+  a_load_keeps_updates :
+  assert property (@(posedge clk) disable iff (checks_off) load_seen_q[STAGE_OFFSET] |-> est_update)
+  else $error("tbx_adcfe: no estimate update for the first channel sample after a load");
 
   a_event_known :
   assert property (@(posedge clk) disable iff (checks_off) !$isunknown(ovr_event))
