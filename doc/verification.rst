@@ -557,7 +557,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds one-line faults in the RTL. ``scripts/draw_mutants.py`` draws their lines with ``shuf`` from every unit, splits them between control and datapath lines by keyword, and gives each line the first operator of a fixed list that applies (an inverted comparison, a loosened or tightened bound, a swapped logic or arithmetic operator, a flipped constant or a removed negation). The table was committed before any run. ``make mutants`` applies each fault to a copy of the tree, checks that both builds still compile, and runs the fault's test, which must fail. A fault that the compiler refuses does not count and leaves the table, and later draws only add rows.
 
-The first draw had 30 rows. Four of them did not compile (three part-selects and one index moved outside their arrays) and left the table, and four further draws added six rows, which made 32. When the timing work rewrote two of their lines (M16 in ``tbx_demod_acc``, M23 in ``tbx_adcfe``), those rows left the table because their lines are gone. ``scripts/follow_mutants.py`` moves the line numbers of the other rows along with edits, and rows whose lines moved into ``tbx_table`` and ``tbx_counters`` follow them there. Three later draws (``--since``) added four rows each on lines that the monitor, PPS and sweep work added, half on control lines, each with a test of its feature (``unit-qmon``, ``cases-monitor``, ``cases-pps``, ``cases-sweep`` and ``cases-settings`` run every top-level case of a feature). Two of them needed another test: M43, a sequencer line that only the sweep counts, runs ``cases-sweep``, and M41, a reset value of the stop count, runs ``case-start_early_status``, which was written for it. The table holds 42 faults, 23 on control lines and 19 on datapath lines.
+The first draw had 30 rows. Four of them did not compile (three part-selects and one index moved outside their arrays) and left the table, and four further draws added six rows, which made 32. When the timing work rewrote two of their lines (M16 in ``tbx_demod_acc``, M23 in ``tbx_adcfe``), those rows left the table because their lines are gone, and so did M14 when the settle counter of ``tbx_synth`` moved into the time base. ``scripts/follow_mutants.py`` moves the line numbers of the other rows along with edits, and rows whose lines moved into ``tbx_table`` and ``tbx_counters`` follow them there. Three later draws (``--since``) added four rows each on lines that the monitor, PPS and sweep work added, half on control lines, each with a test of its feature (``unit-qmon``, ``cases-monitor``, ``cases-pps``, ``cases-sweep`` and ``cases-settings`` run every top-level case of a feature). Two of them needed another test: M43, a sequencer line that only the sweep counts, runs ``cases-sweep``, and M41, a reset value of the stop count, runs ``case-start_early_status``, which was written for it. The table holds 41 faults, 22 on control lines and 19 on datapath lines.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
