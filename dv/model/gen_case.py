@@ -75,17 +75,29 @@ def check_channel_gains(case, accesses, ready, model, say):
         raise CaseError(f"two channels have gains only {distance.min():.3f} apart, less than {GAIN_SEPARATION}")
 
 
-def write_noise(path, noise, cycles):
-    noise_re, noise_im, noise_ovr = noise
+def port_words(samples_re, samples_im, cycles):
+    """32 hex digits a cycle in port layout: lane 3 first, imaginary part above real."""
     words = np.zeros((cycles, 8), dtype=np.uint16)
     for lane in range(4):
-        words[:, 2 * (3 - lane)] = (noise_im[lane::4][:cycles] & 0xFFFF).astype(np.uint16)
-        words[:, 2 * (3 - lane) + 1] = (noise_re[lane::4][:cycles] & 0xFFFF).astype(np.uint16)
-    text = words.astype(">u2").tobytes().hex()
+        words[:, 2 * (3 - lane)] = (samples_im[lane::4][:cycles] & 0xFFFF).astype(np.uint16)
+        words[:, 2 * (3 - lane) + 1] = (samples_re[lane::4][:cycles] & 0xFFFF).astype(np.uint16)
+    return words.astype(">u2").tobytes().hex()
+
+
+def write_noise(path, noise, cycles):
+    noise_re, noise_im, noise_ovr = noise
+    text = port_words(noise_re, noise_im, cycles)
     over = noise_ovr[:4 * cycles].reshape(cycles, 4).astype(np.int64) @ np.array([1, 2, 4, 8])
     with open(path, "w") as handle:
         for cycle in range(cycles):
             handle.write(f"{text[32 * cycle:32 * cycle + 32]} {over[cycle]:x}\n")
+
+
+def write_dac(path, model, cycles):
+    text = port_words(model.dac_re, model.dac_im, cycles)
+    with open(path, "w") as handle:
+        for cycle in range(cycles):
+            handle.write(text[32 * cycle:32 * cycle + 32] + "\n")
 
 
 def generate(case_path, out_dir, quiet=False):
@@ -148,6 +160,13 @@ def generate(case_path, out_dir, quiet=False):
             handle.write(f"{cycle} {width}\n")
     say("  stimulus written")
 
+    # Write the DAC words and the counter loads
+    write_dac(os.path.join(out_dir, "dac.txt"), model, cycles)
+    pps = model.control.pps
+    with open(os.path.join(out_dir, "loads.txt"), "w") as handle:
+        for low, high in pps.transient_indices():
+            handle.write(f"{pps.cycle_of(low)} {pps.cycle_of(high)}\n")
+
     # Write frames and windows
     sent = [entry for entry in model.completed if entry["output"] == "sent"]
     maybe = [entry for entry in model.completed if entry["output"] == "uncertain" and not entry.get("unpredictable")]
@@ -195,6 +214,8 @@ def generate(case_path, out_dir, quiet=False):
         f"unchecked counters (event near the end): {' '.join(uncertain) or 'none'}",
         f"windows whose flags miss the physical truth: {' '.join(map(str, violations)) or 'none'}",
         f"unchecked reads: {sum(1 for access in model.control.accesses if not access.write and access.mask == 0)}",
+        f"counter loads at cycle: {' '.join(str(load['cycle']) for load in model.control.pps.loads) or 'none'}",
+        f"old DAC samples held at zero after a load: {model.transient_samples}",
     ]
     with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -212,7 +233,7 @@ def main():
     arguments = parser.parse_args()
     try:
         generate(arguments.case, arguments.out, arguments.quiet)
-    except CaseError as error:
+    except (CaseError, ValueError) as error:
         print(f"gen_case: {error}", file=sys.stderr)
         sys.exit(1)
 

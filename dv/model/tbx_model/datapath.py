@@ -91,8 +91,15 @@ def delayed(samples, lag):
 # Model the converters
 def converter(y_re, y_im, delay, gain_re, gain_im, noise_re, noise_im, noise_ovr, glitch_re=0, glitch_im=0,
               taps=None):
-    d_re = delayed(y_re, DAC_LATENCY + delay)
-    d_im = delayed(y_im, DAC_LATENCY + delay)
+    return converter_port(delayed(y_re, DAC_LATENCY), delayed(y_im, DAC_LATENCY), delay, gain_re, gain_im,
+                          noise_re, noise_im, noise_ovr, glitch_re, glitch_im, taps)
+
+
+def converter_port(dac_re, dac_im, delay, gain_re, gain_im, noise_re, noise_im, noise_ovr, glitch_re=0, glitch_im=0,
+                   taps=None):
+    """ADC samples from the DAC port's samples, delayed by the converters."""
+    d_re = delayed(dac_re, delay)
+    d_im = delayed(dac_im, delay)
     filter_over = False
     if taps is not None:
         d_re, d_im, filter_over = channel_filter(d_re, d_im, *taps)
@@ -103,7 +110,9 @@ def converter(y_re, y_im, delay, gain_re, gain_im, noise_re, noise_im, noise_ovr
 
 
 # Run the front end
-def front_end(loop_re, loop_im, adc_re, adc_im, adc_ovr, fe_control, iq_gain, iq_phase):
+def front_end(loop_re, loop_im, adc_re, adc_im, adc_ovr, fe_control, iq_gain, iq_phase, skip=()):
+    """Corrected samples of every channel sample. The DC update of each channel sample in skip is left
+    out, so the next one is corrected with the same estimate."""
     samples = len(loop_re)
     per_sample = np.repeat(np.arange(samples // 8), 8)
     control = fe_control[per_sample]
@@ -130,7 +139,7 @@ def front_end(loop_re, loop_im, adc_re, adc_im, adc_ovr, fe_control, iq_gain, iq
                 continue
             estimate_re[m] = e_re
             estimate_im[m] = e_im
-            if not value & 0x20:
+            if not value & 0x20 and m not in skip:
                 shift = (value >> 8) & 15
                 e_re = e_re + ((int(sums_re[m]) * 8192 - e_re) >> shift)
                 e_im = e_im + ((int(sums_im[m]) * 8192 - e_im) >> shift)

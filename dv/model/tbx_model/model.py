@@ -143,40 +143,57 @@ class BlockModel:
         self.prototype = prototype
 
         # Run the excitation path
+        pps = control.pps
         x_re, x_im, csum_clip = datapath.channel_sums(control, say)
-        y_re, y_im, synth_clip, v_clip = datapath.synthesis(x_re, x_im, prototype, offsets=control.pps.offsets(control.indices))
+        y_re, y_im, synth_clip, v_clip = datapath.synthesis(x_re, x_im, prototype, offsets=pps.offsets(control.indices))
         csum_clip &= control.window_of >= 0
+        for low, high in pps.transient_indices():
+            for marks in (csum_clip, synth_clip, v_clip):
+                marks[low:high] = False
         self.x_re, self.x_im = x_re, x_im
         self.y_re, self.y_im = y_re, y_im
         self.csum_clip, self.synth_clip, self.v_clip = csum_clip, synth_clip, v_clip
         say(f"synthesis: {int(csum_clip.sum())} csum clips, {int(synth_clip.sum())} synth clips")
 
-        # Run the converters and the analysis path
+        # Drive zero from each load until the datapath has settled
+        dac_re = datapath.delayed(y_re, datapath.DAC_LATENCY)
+        dac_im = datapath.delayed(y_im, datapath.DAC_LATENCY)
+        self.transient_samples = 0
+        for low, high in pps.transient_indices():
+            self.transient_samples += int(np.count_nonzero(dac_re[8 * low:8 * high] | dac_im[8 * low:8 * high]))
+            dac_re[8 * low:8 * high] = 0
+            dac_im[8 * low:8 * high] = 0
+        dac_re, dac_im = pps.to_cycle_axis(dac_re, dac_im)
+        self.dac_re, self.dac_im = dac_re[:4 * self.cycles], dac_im[:4 * self.cycles]
+
+        # Run the converters and the loopback tap on the cycle axis
         samples = 8 * self.indices
         noise_re, noise_im, noise_ovr = (self._extend(part, samples) for part in self.noise)
-        noise_re, noise_im, noise_ovr = control.pps.to_index_axis(noise_re, noise_im, noise_ovr)
         settings = self.converter
         self.glitches = tone_glitches(settings, control, self.tones)
         glitch_re, glitch_im = glitch_samples(self.glitches, samples)
-        glitch_re, glitch_im = control.pps.to_index_axis(glitch_re, glitch_im)
-        adc_re, adc_im, adc_ovr = datapath.converter(y_re, y_im, settings["delay"], settings["gain_re"],
-                                                     settings["gain_im"], noise_re, noise_im, noise_ovr,
-                                                     glitch_re, glitch_im, taps=settings.get("taps"))
+        adc_re, adc_im, adc_ovr = datapath.converter_port(dac_re, dac_im, settings["delay"], settings["gain_re"],
+                                                          settings["gain_im"], noise_re, noise_im, noise_ovr,
+                                                          glitch_re, glitch_im, taps=settings.get("taps"))
         self.glitch_re, self.glitch_im = glitch_re, glitch_im
-        loop_re = datapath.delayed(y_re, datapath.LOOPBACK_LATENCY)
-        loop_im = datapath.delayed(y_im, datapath.LOOPBACK_LATENCY)
-        fe_control, iq_gain, iq_phase = control.frontend_by_index()
-        x2_re, x2_im, over, dc_re, dc_im = datapath.front_end(loop_re, loop_im, adc_re, adc_im, adc_ovr,
-                                                              fe_control, iq_gain, iq_phase)
-        self.dac_re, self.dac_im = datapath.delayed(y_re, datapath.DAC_LATENCY), datapath.delayed(y_im, datapath.DAC_LATENCY)
         self.adc_re, self.adc_im, self.adc_ovr = adc_re, adc_im, adc_ovr
+        loop_re = datapath.delayed(dac_re, datapath.LOOPBACK_LATENCY - datapath.DAC_LATENCY)
+        loop_im = datapath.delayed(dac_im, datapath.LOOPBACK_LATENCY - datapath.DAC_LATENCY)
+
+        # Run the front end and the analysis bank on the generator-index axis
+        loop_re, loop_im, adc_re, adc_im, adc_ovr = pps.to_index_axis(loop_re, loop_im, adc_re, adc_im, adc_ovr)
+        fe_control, iq_gain, iq_phase = control.frontend_by_index()
+        skip = {load["first"] - 1 for load in pps.loads}
+        x2_re, x2_im, over, dc_re, dc_im = datapath.front_end(loop_re, loop_im, adc_re, adc_im, adc_ovr,
+                                                              fe_control, iq_gain, iq_phase, skip=skip)
         self.over = over
         self.dc_re, self.dc_im = dc_re, dc_im
         self.fe_control = fe_control
-        ya_re, ya_im, flagged = datapath.analysis(x2_re, x2_im, over, prototype,
-                                                     offsets=control.pps.offsets(control.indices))
+        ya_re, ya_im, flagged = datapath.analysis(x2_re, x2_im, over, prototype, offsets=pps.offsets(control.indices))
         self.analysis_re, self.analysis_im, self.analysis_over = ya_re, ya_im, flagged
-        say(f"analysis: {int(over.reshape(-1, 4).any(axis=1)[:self.cycles].sum())} over-range cycles")
+        over_groups = np.nonzero(over.reshape(-1, 4).any(axis=1))[0]
+        self.over_cycles = np.unique(pps.cycle_of_group(over_groups))
+        say(f"analysis: {int((self.over_cycles < self.cycles).sum())} over-range cycles")
 
         self._sideband()
         self._windows()
@@ -366,9 +383,14 @@ class BlockModel:
     def _counters(self):
         control = self.control
         events = {name: [] for name in COUNTERS}
-        events["CSUM_CLIPS"] = (2 * np.nonzero(self.csum_clip)[0] + 18).tolist()
-        events["SYNTH_CLIPS"] = (2 * np.nonzero(self.synth_clip)[0] + 34).tolist()
-        events["OVERRANGES"] = (np.nonzero(self.over.reshape(-1, 4).any(axis=1))[0] + 8).tolist()
+        pps = control.pps
+        self.ambiguous_clips = {}
+        for name, marks, kind, lag in (("CSUM_CLIPS", self.csum_clip, "csum", 18),
+                                       ("SYNTH_CLIPS", self.synth_clip, "synth", 34)):
+            counted, ambiguous = pps.clip_events(marks, kind)
+            events[name] = [pps.cycle_of(g) + lag for g in counted]
+            self.ambiguous_clips[name] = [pps.cycle_of(g) + lag for g in ambiguous]
+        events["OVERRANGES"] = (self.over_cycles + 8).tolist()
         for window in control.windows:
             if window.kind == "abort":
                 events["ABORTS"].append(2 * (window.end + window.delay))
@@ -402,6 +424,10 @@ class BlockModel:
         if name == "DROPS" and cycle + guard >= self.drops_open_from:
             certain = False
         count = int(((events > start) & (events <= cycle)).sum())
+        ambiguous = [event for event in self.ambiguous_clips.get(name, []) if start - guard < event <= cycle + guard]
+        if ambiguous:
+            raise ValueError(f"{name} read in cycle {cycle}: the clip events of cycles {ambiguous} come so close "
+                             f"before a PPS load that the model cannot tell whether they are counted")
         return min(count, 0xFFFFFFFF), certain
 
     def _resolve_reads(self):
@@ -420,7 +446,7 @@ class BlockModel:
                     access.mask = 0
                     access.reason = "counter event nearby"
             elif name in ("DC_RE", "DC_IM"):
-                m = (access.cycle + 1) // 2
+                m = self.control.pps.index_of(access.cycle + 1)
                 values = self.dc_re if name == "DC_RE" else self.dc_im
                 access.read_data = int(values[min(m, len(values) - 1)]) & 0xFFFFFFFF
                 if m == 0 or m + 2 >= len(values) or values[m - 1] != values[m] or values[m] != values[m + 2]:

@@ -13,6 +13,10 @@ def converter_noise(cycles, converter, seed):
         re = np.zeros(samples)
         im = np.zeros(samples)
 
+    # Add a constant offset
+    re += int(converter.get("dc_re", 0))
+    im += int(converter.get("dc_im", 0))
+
     # Add decaying glitches
     for glitch in converter.get("glitches", []):
         if "tone" in glitch:

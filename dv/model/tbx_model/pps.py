@@ -74,6 +74,16 @@ TOLERANCE_RESET = 1800
 # Cycles from the deciding cycle to the load, and channel samples from the load to the first window
 LOAD_LATENCY = 4
 START_LATENCY = 64
+# Cycles from the start pulse's first cycle to the load, beyond W
+PULSE_TO_LOAD = 3
+# Channel samples from the load in which the DAC port drives zero and no clip event is counted
+TRANSIENT = 64
+# Cycles from the first cycle of a clip event's generator index to its counting cycle, None while the
+# datapath chapter does not give them. Without them, an event this many channel samples before a load
+# may be counted on either side of it.
+CSUM_CLIP_COUNT_CYCLE = None
+SYNTH_CLIP_COUNT_CYCLE = None
+CLIP_AMBIGUOUS = 40
 # Demodulator indices after the load whose sideband is ignored, beyond D
 SIDEBAND_QUIET = 32
 FLAG_SETTLE = 36
@@ -170,6 +180,60 @@ class Pps:
             values[min(segment.first, indices):] = segment.phase
         return values
 
+    def phase_of_cycle(self, cycles):
+        """Phase in force in each cycle: that of the last segment loaded at or before it."""
+        cycles = np.asarray(cycles)
+        values = np.zeros(cycles.shape, dtype=np.int64)
+        for segment in self.segments[1:]:
+            values[cycles >= segment.load_cycle] = segment.phase
+        return values
+
+    def to_cycle_axis(self, *arrays):
+        """Move arrays on the generator-index axis onto converter samples, indexed by 4 x cycle + lane. A
+        channel sample shortened by a load keeps only its first cycle."""
+        if all(segment.phase == 0 for segment in self.segments):
+            return arrays
+        samples = len(arrays[0])
+        shift = self.phase_of_cycle(np.arange(samples) // 4)
+        source = np.clip(np.arange(samples) - 4 * shift, 0, samples - 1)
+        return tuple(array[source] for array in arrays)
+
+    def cycle_of_group(self, groups):
+        """Cycle of each half channel sample (4 converter samples) of the generator-index axis. The second
+        half of a shortened channel sample lands on the load cycle."""
+        groups = np.asarray(groups, dtype=np.int64)
+        return groups + self.offsets_phase(int(groups.max(initial=0)) // 2 + 1)[groups // 2]
+
+    def transient_indices(self):
+        """Generator indices from each load until channel sample m0 + 64."""
+        return [(load["first"], load["first"] + TRANSIENT) for load in self.loads]
+
+    def clip_count_cycle(self, g, kind):
+        delta = CSUM_CLIP_COUNT_CYCLE if kind == "csum" else SYNTH_CLIP_COUNT_CYCLE
+        return None if delta is None else self.cycle_of(g) + delta
+
+    def clip_events(self, marks, kind):
+        """Generator indices of the clip events that are counted, and those whose counting cycle cannot be
+        placed against a load."""
+        counted = []
+        ambiguous = []
+        for g in np.nonzero(marks)[0].tolist():
+            verdict = "counted"
+            for load in self.loads:
+                if load["first"] <= g < load["first"] + TRANSIENT:
+                    verdict = "dropped"
+                elif g < load["first"]:
+                    cycle = self.clip_count_cycle(g, kind)
+                    if cycle is None and g >= load["first"] - CLIP_AMBIGUOUS:
+                        verdict = "ambiguous"
+                    elif cycle is not None and load["cycle"] <= cycle < self.cycle_of(load["first"] + TRANSIENT):
+                        verdict = "dropped"
+            if verdict == "counted":
+                counted.append(g)
+            elif verdict == "ambiguous":
+                ambiguous.append(g)
+        return counted, ambiguous
+
     def cycles_of(self, g):
         return range(self.cycle_of(g), self.cycle_of(g + 1))
 
@@ -185,10 +249,10 @@ class Pps:
         p = self.level(t - 1)
         before = self.level(t - 2)
 
-        # Restart the expected time at a load
+        # Put the start pulse on the new scale at a load
         for segment in self.segments[1:]:
             if segment.load_cycle == t:
-                self.expected = segment.load_value + self.period
+                self.expected = self.start_pulse_time(segment.load_value) + self.period
                 if self.measuring is not None and self.measuring["first"] < t:
                     self.measuring = None
 
@@ -244,6 +308,10 @@ class Pps:
         self.expected = decided["time"] + self.period
         if self.armed and self.arm_cycle < t:
             self._take(t)
+
+    def start_pulse_time(self, load_value):
+        """P0, the counter value that the start pulse's first cycle would have had on the new scale."""
+        return load_value - 4 * (max(self.width, 1) + PULSE_TO_LOAD)
 
     # Take the armed start at the deciding cycle
     def _take(self, t):

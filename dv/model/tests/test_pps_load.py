@@ -1,0 +1,225 @@
+# PPS expectation, load transient and DC update at a counter load
+import numpy as np
+import pytest
+
+from tbx_model import BlockModel
+from tbx_model import pps as pps_rules
+from tbx_model.case import prepare_case
+from tbx_model.control import Control
+from tbx_model.pps import Pps, Segment
+
+PERIOD = 20000
+PERIOD_CYCLES = PERIOD // 4
+LOAD = 0x1000
+
+
+def pps_ops(width, tolerance, load=LOAD):
+    return [{"cycle": 14, "write": "PPS_WIDTH", "data": width},
+            {"cycle": 16, "write": "PPS_PERIOD", "data": PERIOD},
+            {"cycle": 18, "write": "PPS_TOLERANCE", "data": tolerance},
+            {"cycle": 20, "write": "PPS_LOAD_LO", "data": load},
+            {"cycle": 24, "write": "PPS_CONFIG", "data": 0x301}]
+
+
+def start_case(width, tolerance, pulses, cycles, extra=(), converter=None, fe_control=1):
+    ops = pps_ops(width, tolerance) + [{"cycle": 10, "write": "N_NEXT", "data": 1024},
+                                       {"cycle": 12, "write": "FE_CONTROL", "data": fe_control},
+                                       {"cycle": 700, "write": "COMMIT", "data": 3},
+                                       {"cycle": 2000, "write": "PPS_CONTROL", "data": 1}] + list(extra)
+    case = {"tones": 64, "cycles": cycles, "ops": sorted(ops, key=lambda op: op["cycle"]),
+            "tone_set": {"kind": "random", "bank": 1, "amp": 2, "n": 1024},
+            "pps": {"pulses": [{"cycle": cycle, "width": pulse_width} for cycle, pulse_width in pulses]}}
+    if converter:
+        case["converter"] = converter
+    return prepare_case(case)
+
+
+def run_control(case):
+    control = Control(case["tones"], (case["cycles"] + 1) // 2 + 64, case["accesses"], case["pps"])
+    return control.run()
+
+
+def run_model(case):
+    return BlockModel(case["tones"], case["cycles"], case["accesses"], case["converter"], seed=case["seed"],
+                      progress=None, pps=case["pps"]).run()
+
+
+# Expected time after an armed start
+@pytest.mark.parametrize("width", [0, 1, 8, 40, 200])
+def test_expected_time_after_start(width):
+    effective = max(width, 1)
+    print(f"pps: W = {width}, a pulse one period after the start pulse lands on E with tolerance 0")
+    lock, start = 1000, 1000 + PERIOD_CYCLES
+    pulses = [(lock, effective + 4), (start, effective + 4), (start + PERIOD_CYCLES, effective + 4),
+              (start + 2 * PERIOD_CYCLES, effective + 4)]
+    pps = run_control(start_case(width, 0, pulses, start + 2 * PERIOD_CYCLES + 1000)).pps
+    load = pps.loads[0]
+    assert load["decided"] == start + effective and load["cycle"] == start + effective + 4
+    decided = [cycle + effective for cycle, _ in pulses]
+    assert pps.events["PPS_PULSES"] == decided
+    assert pps.events["PPS_OUTSIDE"] == [] and pps.events["PPS_MISSES"] == []
+
+    # Stop before the next pulse to see E and the capture of the start pulse
+    before = run_control(start_case(width, 0, pulses[:2], start + 100)).pps
+    assert before.expected == LOAD - 4 * (effective + 3) + PERIOD
+    assert before.capture == 4 * (start + 1)
+    assert before.start_pulse_time(LOAD) == LOAD - 4 * (effective + 3)
+    print(f"  load in cycle {load['cycle']}, E = {before.expected}, capture {before.capture}")
+
+    # Capture the next pulse on the new scale
+    assert pps.capture == LOAD - 4 * (effective + 3) + 2 * PERIOD
+
+
+@pytest.mark.parametrize("width", [1, 40])
+def test_one_cycle_off_is_outside_at_zero_tolerance(width):
+    print(f"pps: W = {width}, pulses one cycle early or late are outside at tolerance 0 and inside at 4")
+    start = 1000 + PERIOD_CYCLES
+    for offset in (-1, 1):
+        pulses = [(1000, width + 2), (start, width + 2), (start + PERIOD_CYCLES + offset, width + 2)]
+        strict = run_control(start_case(width, 0, pulses, start + 2 * PERIOD_CYCLES)).pps
+        assert strict.events["PPS_OUTSIDE"] == [start + PERIOD_CYCLES + offset + width]
+        assert len(strict.events["PPS_PULSES"]) == 2
+        loose = run_control(start_case(width, 4, pulses, start + 2 * PERIOD_CYCLES)).pps
+        assert loose.events["PPS_OUTSIDE"] == [] and len(loose.events["PPS_PULSES"]) == 3
+
+
+# DAC words and clip events around the load
+def running_load_case(pulse_cycle, cycles=14000, **keywords):
+    extra = [{"cycle": 1200, "write": "CONTROL", "data": 1}]
+    return start_case(8, 200, [(pulse_cycle - PERIOD_CYCLES, 12), (pulse_cycle, 12)], cycles, extra=extra,
+                      **keywords)
+
+
+@pytest.mark.parametrize("pulse_cycle", [6001, 6002])
+def test_dac_zero_from_load(pulse_cycle):
+    model = run_model(running_load_case(pulse_cycle))
+    pps = model.control.pps
+    load = pps.loads[0]
+    t_load = load["cycle"]
+    settled = pps.cycle_of(load["first"] + pps_rules.TRANSIENT)
+    changes = t_load % 2 == 1
+    print(f"pps: load in cycle {t_load} (C mod 8 {'changes' if changes else 'kept'}), DAC zero until {settled}")
+    assert t_load == pulse_cycle + 1 + 8 + 3
+    assert settled == t_load + 2 * pps_rules.TRANSIENT
+
+    words = (model.dac_re != 0) | (model.dac_im != 0)
+    per_cycle = words.reshape(-1, 4).any(axis=1)
+    assert per_cycle[t_load - 100:t_load].any(), "windows must run up to the load"
+    assert model.transient_samples > 0, "old samples must be in the pipeline at the load"
+    assert not per_cycle[t_load:settled].any()
+
+    # Show idle zeros until the first window's samples at C = T0 + 8 x 81
+    first_samples = t_load + 2 * 81
+    assert not per_cycle[settled:first_samples].any()
+    assert per_cycle[first_samples:first_samples + 8].any()
+
+    # Compare the words after the transient with the synthesis output on the new scale
+    phase = pps.segments[-1].phase
+    for cycle in range(settled, settled + 400):
+        for lane in range(4):
+            source = 4 * cycle + lane - 4 * phase - 136
+            assert model.dac_re[4 * cycle + lane] == model.y_re[source]
+            assert model.dac_im[4 * cycle + lane] == model.y_im[source]
+
+    # Show the shortened channel sample's cycle once on the cycle axis
+    before = 4 * (t_load - 1)
+    assert np.array_equal(model.dac_re[before:before + 4], model.y_re[before - 4 * pps.segments[0].phase - 136:][:4])
+
+
+def test_clip_events_against_a_load(monkeypatch):
+    print("pps: clip events before, inside and after the load transient")
+    pps = Pps(None)
+    first, phase = 1000, -1
+    pps.segments.append(Segment(first, phase, 0, 2 * first + phase, LOAD))
+    pps.loads.append({"first": first, "cycle": 2 * first + phase, "decided": 2 * first + phase - 4, "delay": 44,
+                      "value": LOAD})
+    marks = np.zeros(1200, dtype=bool)
+    marks[[900, 959, 960, 990, 991, 999, 1000, 1063, 1064]] = True
+
+    counted, ambiguous = pps.clip_events(marks, "csum")
+    assert counted == [900, 959, 1064]
+    assert ambiguous == [960, 990, 991, 999]
+
+    # With a counting cycle 18 cycles after the index's first cycle, 990 counts and 991 does not
+    monkeypatch.setattr(pps_rules, "CSUM_CLIP_COUNT_CYCLE", 18)
+    counted, ambiguous = pps.clip_events(marks, "csum")
+    assert ambiguous == []
+    assert counted == [900, 959, 960, 990, 1064]
+
+
+def clip_case(load_after_start):
+    """All tones in phase with no headroom, so synthesis clips at every window start (index 604 + 1024 k),
+    and a PPS load load_after_start channel samples after the third start."""
+    t_load = 2 * (604 + 2 * 1024) + 2 * load_after_start
+    pulse = t_load - 12
+    ops = pps_ops(8, 200) + [{"cycle": 10, "write": "N_NEXT", "data": 1024},
+                             {"cycle": 12, "write": "FE_CONTROL", "data": 1},
+                             {"cycle": 16, "write": "HEADROOM", "data": 0},
+                             {"cycle": 700, "write": "COMMIT", "data": 3},
+                             {"cycle": 1200, "write": "CONTROL", "data": 1},
+                             {"cycle": 2000, "write": "PPS_CONTROL", "data": 1}]
+    case = prepare_case({"tones": 64, "cycles": 12000, "ops": sorted(ops, key=lambda op: op["cycle"]),
+                         "tone_set": {"kind": "random", "bank": 1, "amp": 0, "n": 1024, "random_phase": False},
+                         "pps": {"pulses": [{"cycle": pulse - PERIOD_CYCLES, "width": 12},
+                                            {"cycle": pulse, "width": 12}]}})
+    return run_model(case)
+
+
+def test_clip_count_refused_near_a_load():
+    print("pps: the model refuses a clip count with events in the 40 channel samples before a load")
+    model = clip_case(20)
+    assert model.control.pps.loads[0]["cycle"] == 2 * (604 + 2048) + 40
+    with pytest.raises(ValueError, match="SYNTH_CLIPS"):
+        model.counter_value("SYNTH_CLIPS", 11000)
+
+    clear = clip_case(200)
+    load = clear.control.pps.loads[0]
+    value, certain = clear.counter_value("SYNTH_CLIPS", 11000)
+    starts = [window.start for window in clear.control.windows if window.start < load["first"]]
+    synth = np.nonzero(clear.synth_clip)[0]
+    before = [g for g in synth if g < load["first"]]
+    assert len(starts) == 3 and certain
+    assert before and all(any(-8 <= g - start < 16 for start in starts) for g in before)
+    assert not any(load["first"] <= g < load["first"] + pps_rules.TRANSIENT for g in synth)
+    assert value == sum(1 for g in synth if clear.control.pps.cycle_of(g) + 34 <= 11000)
+    print(f"  {value} synth clips counted, {len(before)} of them from window starts before the load")
+
+
+# DC update across the load
+@pytest.mark.parametrize("pulse_cycle", [6001, 6002])
+def test_dc_update_skipped_at_load(pulse_cycle):
+    shift = 3
+    converter = {"delay": 8, "gain_re": 16384, "gain_im": 16384, "noise_sigma": 40.0, "dc_re": 300, "dc_im": -200}
+    model = run_model(running_load_case(pulse_cycle, cycles=12000, converter=converter,
+                                        fe_control=0x10 | (shift << 8)))
+    pps = model.control.pps
+    load = pps.loads[0]
+    first, t_load = load["first"], load["cycle"]
+    changes = t_load % 2 == 1
+    print(f"pps: DC update at a load in cycle {t_load} (C mod 8 {'changes' if changes else 'kept'})")
+
+    def physical_sum(values, cycles):
+        return int(sum(int(values[4 * cycle + lane]) for cycle in cycles for lane in range(4)))
+
+    def update(estimate, total):
+        return estimate + ((total * 8192 - estimate) >> shift)
+
+    for part, estimate, adc in (("re", model.dc_re, model.adc_re), ("im", model.dc_im, model.adc_im)):
+        last = first - 1
+        last_cycles = [cycle for cycle in pps.cycles_of(last) if cycle < t_load]
+        assert len(last_cycles) == (1 if changes else 2)
+
+        # Correct m0 with the estimate of the channel sample that holds t_L - 1
+        assert estimate[first] == estimate[last]
+        skipped = update(int(estimate[last]), physical_sum(adc, last_cycles))
+        assert skipped != estimate[last], "the skipped update must matter"
+
+        # Update from the whole channel samples on each side
+        assert estimate[last] == update(int(estimate[last - 1]), physical_sum(adc, pps.cycles_of(last - 1)))
+        assert estimate[first + 1] == update(int(estimate[first]), physical_sum(adc, [t_load, t_load + 1]))
+        assert estimate[first + 2] == update(int(estimate[first + 1]), physical_sum(adc, [t_load + 2, t_load + 3]))
+        print(f"  {part}: e(m0) = {int(estimate[first])}, e(m0 + 1) = {int(estimate[first + 1])}")
+
+    # Settle near the offset and keep the window frames in use
+    assert abs(int(model.dc_re[first + 200]) / 65536 - 300) < 40
+    assert any(entry["window"].start >= first for entry in model.completed)
