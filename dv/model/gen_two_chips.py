@@ -6,6 +6,8 @@ import json
 import os
 import sys
 
+import numpy as np
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_case  # noqa: E402
@@ -38,6 +40,7 @@ def main():
 
     # Run the model once per chip
     frames = {}
+    models = {}
     for skew in [0] + arguments.skews:
         out = os.path.join(arguments.out, f"skew_{skew}")
         os.makedirs(out, exist_ok=True)
@@ -51,17 +54,39 @@ def main():
             print(f"gen_two_chips: {error}", file=sys.stderr)
             sys.exit(1)
         frames[skew] = [entry["frame"] for entry in model.completed]
-        print(f"  {len(frames[skew])} completed windows", flush=True)
+        models[skew] = model
+        loads = ", ".join(str(load["cycle"]) for load in model.control.pps.loads) or "none"
+        print(f"  {len(frames[skew])} completed windows, counter load in cycle {loads}, "
+              f"{model.transient_samples} old DAC samples held at zero", flush=True)
 
-    # Check that the model aligns the chips
+    # Check that the model aligns the chips from the load on
     failed = False
+    reference = models[0]
+    if not reference.control.pps.loads or reference.transient_samples == 0:
+        print("gen_two_chips: chip A needs a counter load with old samples in the pipeline", file=sys.stderr)
+        failed = True
     for skew in arguments.skews:
         if not frames[0] or frames[skew] != frames[0]:
             print(f"gen_two_chips: the model's frames with skew {skew} differ from chip A's", file=sys.stderr)
             failed = True
+        if failed:
+            continue
+        load = reference.control.pps.loads[0]["cycle"]
+        other = models[skew]
+        if [entry["cycle"] for entry in other.control.pps.loads][:1] != [load - skew]:
+            print(f"gen_two_chips: the model does not load the chip with skew {skew} in the same cycle", file=sys.stderr)
+            failed = True
+            continue
+        span = min(len(reference.dac_re), len(other.dac_re) + 4 * skew) - 4 * load
+        for ours, theirs in ((reference.dac_re, other.dac_re), (reference.dac_im, other.dac_im)):
+            if not np.array_equal(ours[4 * load:4 * load + span], theirs[4 * (load - skew):4 * (load - skew) + span]):
+                print(f"gen_two_chips: the model's DAC words with skew {skew} differ from chip A's after the load",
+                      file=sys.stderr)
+                failed = True
     if failed:
         sys.exit(1)
-    print(f"gen_two_chips: the model gives the same {len(frames[0])} frames for every skew")
+    print(f"gen_two_chips: the model gives the same {len(frames[0])} frames and the same DAC words from the load on "
+          f"for every skew")
 
 
 if __name__ == "__main__":

@@ -13,7 +13,8 @@ module tb_chip #(
   output logic [127:0] dac_data,
   output logic         apb_done,
   output int           errors,
-  output int           frames
+  output int           frames,
+  output longint       load_cycle
 );
   import tb_pkg::*;
 
@@ -96,8 +97,9 @@ module tb_chip #(
     logic [31:0] mask;
   } transfer_t;
 
-  transfer_t schedule[$];
-  string     expected[longint];
+  transfer_t    schedule[$];
+  logic [127:0] dac_words[$];
+  string        expected[longint];
   string     optional[longint];
   string     received[longint];
 
@@ -139,7 +141,27 @@ module tb_chip #(
     load_frames({dir, "/expected.txt"}, expected);
     load_frames({dir, "/maybe.txt"}, optional);
     if (expected.num() == 0) $fatal(1, "tb_chip %s: the model expects no frame, the bench would check nothing", tag);
-    $display("tb_chip %s: %0d transfers, %0d expected frames from %s", tag, schedule.size(), expected.num(), dir);
+
+    // Load the model's DAC words and its first counter load
+    fd = $fopen({dir, "/dac.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_chip %s: cannot open %s/dac.txt", tag, dir);
+    while ($fgets(line, fd) > 0) begin
+      if (blank_line(line)) continue;
+      split_words(line, words);
+      if (words[0].len() != 32) $fatal(1, "tb_chip %s: dac.txt line %0d is malformed", tag, dac_words.size() + 1);
+      dac_words.push_back({64'(parse_hex(words[0].substr(0, 15))), 64'(parse_hex(words[0].substr(16, 31)))});
+    end
+    $fclose(fd);
+    load_cycle = -1;
+    fd = $fopen({dir, "/loads.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_chip %s: cannot open %s/loads.txt", tag, dir);
+    if ($fgets(line, fd) > 0 && !blank_line(line)) begin
+      split_words(line, words);
+      load_cycle = parse_int(words[0]);
+    end
+    $fclose(fd);
+    $display("tb_chip %s: %0d transfers, %0d expected frames, %0d DAC words, counter load in cycle %0d, from %s", tag,
+             schedule.size(), expected.num(), dac_words.size(), load_cycle, dir);
   end
 
   // Report a fault
@@ -206,6 +228,23 @@ module tb_chip #(
     end
   end
 
+  // Compare the DAC words with the model
+  longint dac_checked = 0;
+  int     dac_faults = 0;
+
+  always @(negedge clk) begin
+    if (active === 1'b1 && !finish && cycle < dac_words.size()) begin
+      dac_checked++;
+      if (dac_data !== dac_words[cycle]) begin
+        dac_faults++;
+        if (dac_faults <= 8)
+          fault($sformatf("cycle %0d: DAC 0x%032h, model 0x%032h", cycle, dac_data, dac_words[cycle]));
+        else
+          errors++;
+      end
+    end
+  end
+
   // Assemble and compare frames
   logic [7:0] frame[FRAME_BYTES];
   int         beat;
@@ -250,7 +289,10 @@ module tb_chip #(
   always @(posedge finish) begin
     foreach (expected[sequence_number])
       if (!received.exists(sequence_number)) fault($sformatf("frame %0d expected but not received", sequence_number));
-    $display("tb_chip %s: %0d frames received, %0d expected", tag, received.num(), expected.num());
+    if (dac_checked < dac_words.size())
+      fault($sformatf("%0d of the model's %0d DAC words compared", dac_checked, dac_words.size()));
+    $display("tb_chip %s: %0d frames received, %0d expected, %0d DAC words compared, %0d differ", tag, received.num(),
+             expected.num(), dac_checked, dac_faults);
   end
 
   // Get a received frame, empty when absent

@@ -30,6 +30,8 @@ module tb_two_chips;
   int           errors_b;
   int           frames_a;
   int           frames_b;
+  longint       load_a;
+  longint       load_b;
 
   tb_chip #(.TONES(TONES), .CASE_ARG("case_a")) chip_a (
     .clk      (clk),
@@ -41,7 +43,8 @@ module tb_two_chips;
     .dac_data (dac_a),
     .apb_done (done_a),
     .errors   (errors_a),
-    .frames   (frames_a)
+    .frames   (frames_a),
+    .load_cycle (load_a)
   );
 
   tb_chip #(.TONES(TONES), .CASE_ARG("case_b")) chip_b (
@@ -54,7 +57,8 @@ module tb_two_chips;
     .dac_data (dac_b),
     .apb_done (done_b),
     .errors   (errors_b),
-    .frames   (frames_b)
+    .frames   (frames_b),
+    .load_cycle (load_b)
   );
 
   // Release the resets skew cycles apart
@@ -104,15 +108,17 @@ module tb_two_chips;
     pps <= level;
   end
 
-  // Compare the DAC words cycle by cycle
+  // Compare the DAC words cycle by cycle from the counter load on
   longint compared = 0;
   longint busy = 0;
+  longint transient = 0;
   int     dac_faults = 0;
 
   always @(negedge clk) begin
-    if (active_a && active_b && !finish) begin
+    if (active_a && active_b && !finish && load_a >= 0 && cycle_a >= load_a) begin
       compared++;
       if (dac_a != 128'h0) busy++;
+      if (cycle_a < load_a + 128 && dac_a != 128'h0) transient++;
       if (dac_a !== dac_b) begin
         dac_faults++;
         if (dac_faults <= 8)
@@ -135,7 +141,7 @@ module tb_two_chips;
     int frame_faults;
     int total;
     frame_faults = 0;
-    wait (active_a && cycle_a >= run_length && done_a && done_b);
+    wait (active_a && active_b && cycle_a >= run_length && cycle_b >= run_length && done_a && done_b);
     @(posedge clk);
     finish = 1'b1;
     @(posedge clk);
@@ -149,13 +155,22 @@ module tb_two_chips;
         $display("ERROR tb_two_chips: frame %0d differs between the chips", sequence_number);
       end
     end
+    if (load_a < 0 || load_b != load_a - skew) begin
+      dac_faults++;
+      $display("ERROR tb_two_chips: the model loads chip A in cycle %0d and chip B in cycle %0d, not %0d cycles apart",
+               load_a, load_b, skew);
+    end
     if (busy == 0) begin
       dac_faults++;
-      $display("ERROR tb_two_chips: the DAC ports stayed at zero, nothing was compared");
+      $display("ERROR tb_two_chips: the DAC ports stayed at zero after the load, nothing was compared");
+    end
+    if (transient != 0) begin
+      dac_faults++;
+      $display("ERROR tb_two_chips: %0d DAC words of the 128 cycles after the load are not zero", transient);
     end
     total = errors_a + errors_b + dac_faults + frame_faults;
-    $display("tb_two_chips: %0d cycles compared, %0d with DAC output, %0d frames on each chip", compared, busy,
-             frames_a);
+    $display("tb_two_chips: %0d cycles compared from the load in chip A's cycle %0d, %0d with DAC output, %0d frames on each chip",
+             compared, load_a, busy, frames_a);
     if (total != 0)
       $fatal(1, "tb_two_chips: %0d faults with skew %0d (chip A %0d, chip B %0d, DAC %0d, frames %0d)", total, skew,
              errors_a, errors_b, dac_faults, frame_faults);
