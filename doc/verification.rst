@@ -59,7 +59,7 @@ Every piece is a module with its own file in ``dv/tb``. The pieces share the cyc
    * - ``tb_pkg.sv``
      - text parsing, CRC-32, register offsets and the window record
    * - ``tb_chip.sv``, ``tb_two_chips.sv``
-     - one chip with its own bus program and frame check, and the bench of two chips sharing one PPS
+     - one chip with its own bus program, frame check and DAC check, and the bench of two chips sharing one PPS
 
 Cycle numbering
 ~~~~~~~~~~~~~~~
@@ -188,9 +188,11 @@ The generator writes ``pps.txt`` from the case's ``pps`` object, which can list 
 Two chips on one PPS
 ~~~~~~~~~~~~~~~~~~~~
 
-``make pps-two-chips`` runs ``tb_two_chips`` with two reduced builds of ``tbx_top`` on one clock. Chip B leaves reset 1, 2 and 3 cycles after chip A, in three runs. Each chip sits in its own ``tb_chip``, which numbers its own cycles, replays the bus program from its own reset, ties the ADC port to zero for digital loopback, holds ``tready`` high, and compares every frame with the model. Both chips see one ``pps`` wire, driven from chip A's ``pps.txt``, so chip B sees each pulse 1 to 3 cycles earlier on its own count.
+``make pps-two-chips`` runs ``tb_two_chips`` with two reduced builds of ``tbx_top`` on one clock. Chip B leaves reset 1, 2 and 3 cycles after chip A, in three runs. Each chip sits in its own ``tb_chip``, which numbers its own cycles, replays the bus program from its own reset, ties the ADC port to zero for digital loopback, holds ``tready`` high, and compares every frame with the model. It also compares its DAC word in every cycle of the run with the model's word in ``dac.txt``. Both chips see one ``pps`` wire, driven from chip A's ``pps.txt``, so chip B sees each pulse 1 to 3 cycles earlier on its own count.
 
-``dv/model/gen_two_chips.py`` writes chip A's files from ``pps_two_chips.json`` and chip B's from the same case with every pulse moved by the skew, and stops unless the model gives both chips the same frames. The bench then checks that the DAC words of both chips agree in every cycle in which both are out of reset, that some of them are not zero, and that both chips send the same number of frames, byte for byte equal. Its files are listed in ``dv/tb/two_chips.f``.
+``dv/model/gen_two_chips.py`` writes chip A's files from ``pps_two_chips.json`` and chip B's from the same case with every pulse moved by the skew. It stops unless the model gives both chips the same frames, loads both counters in the same cycle and gives both the same DAC words from that cycle on. It also stops when the synthesis pipeline holds no old samples at the load, because the bench would then not test that the DAC port drives zero. The case starts windows before the PPS start, so that the load cuts them, and sets a tolerance of 0, which is below 4(W + 3) = 44, so the two pulses after the load qualify only when the expected time follows the start pulse.
+
+The bench compares the DAC words of both chips in every cycle from chip A's load cycle (the first line of ``loads.txt``) to the end of the run. It fails when the model does not load chip B exactly skew cycles earlier on its own count, when a DAC word of the 128 cycles after the load is not zero, when no DAC word after the load is non-zero, and when the chips send different numbers of frames or frames that differ in any byte. Its files are listed in ``dv/tb/two_chips.f``.
 
 Random start
 ~~~~~~~~~~~~
@@ -328,8 +330,14 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - the PPS rows of the requests that meet: a STOP that cancels an armed start, an ARM and a DISARM in the deciding cycle, an armed start kept while PPS is disabled, a ``DELAY`` write while armed and idle, a commit whose staging pass spans the load and lands at the PPS start, a pulse between the load and the PPS start (outside), and a STOP before the PPS start, whose window then ends at its first boundary
      - S5
    * - ``pps_two_chips``
-     - the case of ``make pps-two-chips`` on one chip: lock, arm and a PPS start with a load that changes C mod 8
+     - the case of ``make pps-two-chips`` on one chip: lock, arm and a PPS start while windows run, with a load that changes C mod 8, a tolerance of 0 and two later pulses that qualify
      - R7
+   * - ``pps_exact_period_w1``, ``pps_exact_period_w40``
+     - at ``PPS_WIDTH`` 1 and 40, a PPS start from idle at a tolerance of 0 with pulses exactly one period apart, then a second start while windows run at a tolerance of 8 with pulses moved by up to one cycle, which gives errors of -8, +4 and +8 counter units. Every pulse after each load qualifies, and ``PPS_CAPTURE_LO`` shows the start pulse on the old scale and the later pulses on the new one. Two of the four loads of the pair change C mod 8
+     - A5
+   * - ``pps_dc_tracking``
+     - two PPS starts while windows run in ADC mode, with a DC offset, noise and DC removal tracking at shift 10. The first load changes C mod 8 and the second does not, so the skipped DC update is that of a one-cycle and of a two-cycle channel sample. The shift is slow enough that ten frames after the loads change when the update is not skipped. The estimate is frozen at the end and read
+     -
    * - ``sweep_r6_1024``
      - a sweep of eight steps and a return at 1,024 tones, N = 1,024 and K = 1. Every step lands on the next window start while the host writes the shadow bank every 2 cycles, ``SWEEP_STATUS``, ``EPOCH`` and ``ERROR`` are read in every window, and the written bank is then swapped in. Run on the product build
      - R6
@@ -539,6 +547,7 @@ Not checked yet
 
 * A write with ``pstrb`` not all ones inside a running case, because the case format has no field for it. The closing transfers check it once per run.
 * A csum clip at the top level. At 64 tones a channel holds 4 tones, whose sum cannot reach 16 bits, so ``clip_in_phase`` reaches synthesis clips only. The synthesis unit testbench covers csum clips at 1,024 tones.
-* The DAC words and the clip counts in the 48 channel samples after a counter load, which the datapath chapter leaves open, and DC tracking across a load. The PPS cases run in digital loopback with DC removal disabled.
+* The clip counts around a counter load. The datapath chapter does not yet give the cycle in which a clip event is counted, so the model refuses to predict a clip counter when a clip event falls in the 40 channel samples before a load, and the cases keep clipping away from loads.
+* The DAC words of the single-chip cases. The generator writes them to ``dac.txt``, but only the two-chip bench compares them.
 * A pulse that begins in the cycle in which ``PPS_CONFIG`` enables PPS, and counter reads within 5 cycles of a PPS event, which the model leaves unchecked.
 * A monitor settings write while frames flow at the top level, because the model cannot tell which frame it starts at. The unit testbench covers the rule.
