@@ -333,7 +333,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - the case of ``make pps-two-chips`` on one chip: lock, arm and a PPS start while windows run, with a load that changes C mod 8, a tolerance of 0 and two later pulses that qualify
      - R7
    * - ``pps_exact_period_w1``, ``pps_exact_period_w40``
-     - at ``PPS_WIDTH`` 1 and 40, a PPS start from idle at a tolerance of 0 with pulses exactly one period apart, then a second start while windows run at a tolerance of 8 with pulses moved by up to one cycle, which gives errors of -8, +4 and +8 counter units. Every pulse after each load qualifies, and ``PPS_CAPTURE_LO`` shows the start pulse on the old scale and the later pulses on the new one. Two of the four loads of the pair change C mod 8
+     - at ``PPS_WIDTH`` 1 and 40, a PPS start from idle at a tolerance of 0 with pulses exactly one period apart, then a second start while windows run at a tolerance of 8 with pulses moved by up to one cycle, which gives errors of +4 counter units before the load and -8, +8 and -4 after it. Every pulse after each load qualifies, and ``PPS_CAPTURE_LO`` shows the start pulse on the old scale and the later pulses on the new one. Two of the four loads of the pair change C mod 8
      - A5
    * - ``pps_dc_tracking``
      - two PPS starts while windows run in ADC mode, with a DC offset, noise and DC removal tracking at shift 10. The first load changes C mod 8 and the second does not, so the skipped DC update is that of a one-cycle and of a two-cycle channel sample. The shift is slow enough that ten frames after the loads change when the update is not skipped. The estimate is frozen at the end and read

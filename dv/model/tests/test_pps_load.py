@@ -71,16 +71,19 @@ def test_expected_time_after_start(width):
 
 
 @pytest.mark.parametrize("width", [1, 40])
-def test_one_cycle_off_is_outside_at_zero_tolerance(width):
-    print(f"pps: W = {width}, pulses one cycle early or late are outside at tolerance 0 and inside at 4")
+@pytest.mark.parametrize("tolerance", [0, 8])
+def test_window_edges_after_start(width, tolerance):
+    print(f"pps: W = {width}, tolerance {tolerance}, pulses at the window edges after the load")
     start = 1000 + PERIOD_CYCLES
-    for offset in (-1, 1):
+    edge = tolerance // 4
+    for offset, inside in ((-edge, True), (edge, True), (-edge - 1, False), (edge + 1, False)):
         pulses = [(1000, width + 2), (start, width + 2), (start + PERIOD_CYCLES + offset, width + 2)]
-        strict = run_control(start_case(width, 0, pulses, start + 2 * PERIOD_CYCLES)).pps
-        assert strict.events["PPS_OUTSIDE"] == [start + PERIOD_CYCLES + offset + width]
-        assert len(strict.events["PPS_PULSES"]) == 2
-        loose = run_control(start_case(width, 4, pulses, start + 2 * PERIOD_CYCLES)).pps
-        assert loose.events["PPS_OUTSIDE"] == [] and len(loose.events["PPS_PULSES"]) == 3
+        pps = run_control(start_case(width, tolerance, pulses, start + PERIOD_CYCLES + 1000)).pps
+        if inside:
+            assert pps.events["PPS_OUTSIDE"] == [] and len(pps.events["PPS_PULSES"]) == 3
+        else:
+            assert pps.events["PPS_OUTSIDE"] == [start + PERIOD_CYCLES + offset + width]
+            assert len(pps.events["PPS_PULSES"]) == 2
 
 
 # DAC words and clip events around the load
