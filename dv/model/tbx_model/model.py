@@ -147,6 +147,7 @@ class BlockModel:
         x_re, x_im, csum_clip = datapath.channel_sums(control, say)
         y_re, y_im, synth_clip, v_clip = datapath.synthesis(x_re, x_im, prototype, offsets=pps.offsets(control.indices))
         csum_clip &= control.window_of >= 0
+        self.raw_csum_clip, self.raw_synth_clip = csum_clip.copy(), synth_clip.copy()
         for low, high in pps.transient_indices():
             for marks in (csum_clip, synth_clip, v_clip):
                 marks[low:high] = False
@@ -395,12 +396,10 @@ class BlockModel:
         control = self.control
         events = {name: [] for name in COUNTERS}
         pps = control.pps
-        self.ambiguous_clips = {}
-        for name, marks, kind, lag in (("CSUM_CLIPS", self.csum_clip, "csum", 18),
-                                       ("SYNTH_CLIPS", self.synth_clip, "synth", 34)):
-            counted, ambiguous = pps.clip_events(marks, kind)
-            events[name] = [pps.cycle_of(g) + lag for g in counted]
-            self.ambiguous_clips[name] = [pps.cycle_of(g) + lag for g in ambiguous]
+        self.dropped_clips = {}
+        for name, marks, kind in (("CSUM_CLIPS", self.raw_csum_clip, "csum"),
+                                  ("SYNTH_CLIPS", self.raw_synth_clip, "synth")):
+            events[name], self.dropped_clips[name] = pps.clip_events(marks, kind)
         events["OVERRANGES"] = (self.over_cycles + 8).tolist()
         for window in control.windows:
             if window.kind == "abort":
@@ -437,10 +436,6 @@ class BlockModel:
         if name == "GLITCHES" and cycle + guard >= self.monitor_open_from:
             certain = False
         count = int(((events > start) & (events <= cycle)).sum())
-        ambiguous = [event for event in self.ambiguous_clips.get(name, []) if start - guard < event <= cycle + guard]
-        if ambiguous:
-            raise ValueError(f"{name} read in cycle {cycle}: the clip events of cycles {ambiguous} come so close "
-                             f"before a PPS load that the model cannot tell whether they are counted")
         return min(count, 0xFFFFFFFF), certain
 
     def _resolve_reads(self):

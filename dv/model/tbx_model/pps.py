@@ -78,12 +78,10 @@ START_LATENCY = 64
 PULSE_TO_LOAD = 3
 # Channel samples from the load in which the DAC port drives zero and no clip event is counted
 TRANSIENT = 64
-# Cycles from the first cycle of a clip event's generator index to its counting cycle, None while the
-# datapath chapter does not give them. Without them, an event this many channel samples before a load
-# may be counted on either side of it.
-CSUM_CLIP_COUNT_CYCLE = None
-SYNTH_CLIP_COUNT_CYCLE = None
-CLIP_AMBIGUOUS = 40
+# Channel samples after reset in which no clip event is counted
+RESET_QUIET = 64
+# Channel samples from a clip event's index to the one it is counted in, in that one's second cycle
+CLIP_COUNT_LAG = {"csum": 9, "synth": 17}
 # Demodulator indices after the load whose sideband is ignored, beyond D
 SIDEBAND_QUIET = 32
 FLAG_SETTLE = 36
@@ -209,30 +207,31 @@ class Pps:
         return [(load["first"], load["first"] + TRANSIENT) for load in self.loads]
 
     def clip_count_cycle(self, g, kind):
-        delta = CSUM_CLIP_COUNT_CYCLE if kind == "csum" else SYNTH_CLIP_COUNT_CYCLE
-        return None if delta is None else self.cycle_of(g) + delta
+        """Counting cycle of a clip event of index g: the second cycle of channel sample g + lag on the scale
+        of g. None when a load shortens that channel sample to one cycle."""
+        segment = self.segment_of_index(g)
+        target = g + CLIP_COUNT_LAG[kind]
+        for load in self.loads:
+            if load["first"] > g and target == load["first"] - 1 and load["cycle"] == 2 * target + segment.phase + 1:
+                return None
+        return 2 * target + segment.phase + 1
+
+    def clip_counted(self, cycle):
+        if cycle is None or cycle < 2 * RESET_QUIET:
+            return False
+        return not any(load["cycle"] <= cycle < self.cycle_of(load["first"] + TRANSIENT) for load in self.loads)
 
     def clip_events(self, marks, kind):
-        """Generator indices of the clip events that are counted, and those whose counting cycle cannot be
-        placed against a load."""
+        """Counting cycles of the clip events that are counted, and the indices of those that are not."""
         counted = []
-        ambiguous = []
+        dropped = []
         for g in np.nonzero(marks)[0].tolist():
-            verdict = "counted"
-            for load in self.loads:
-                if load["first"] <= g < load["first"] + TRANSIENT:
-                    verdict = "dropped"
-                elif g < load["first"]:
-                    cycle = self.clip_count_cycle(g, kind)
-                    if cycle is None and g >= load["first"] - CLIP_AMBIGUOUS:
-                        verdict = "ambiguous"
-                    elif cycle is not None and load["cycle"] <= cycle < self.cycle_of(load["first"] + TRANSIENT):
-                        verdict = "dropped"
-            if verdict == "counted":
-                counted.append(g)
-            elif verdict == "ambiguous":
-                ambiguous.append(g)
-        return counted, ambiguous
+            cycle = self.clip_count_cycle(g, kind)
+            if self.clip_counted(cycle):
+                counted.append(cycle)
+            else:
+                dropped.append(g)
+        return counted, dropped
 
     def cycles_of(self, g):
         return range(self.cycle_of(g), self.cycle_of(g + 1))

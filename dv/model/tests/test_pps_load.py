@@ -129,25 +129,43 @@ def test_dac_zero_from_load(pulse_cycle):
     assert np.array_equal(model.dac_re[before:before + 4], model.y_re[before - 4 * pps.segments[0].phase - 136:][:4])
 
 
-def test_clip_events_against_a_load(monkeypatch):
-    print("pps: clip events before, inside and after the load transient")
+def load_at(first, phase):
     pps = Pps(None)
-    first, phase = 1000, -1
-    pps.segments.append(Segment(first, phase, 0, 2 * first + phase, LOAD))
-    pps.loads.append({"first": first, "cycle": 2 * first + phase, "decided": 2 * first + phase - 4, "delay": 44,
-                      "value": LOAD})
-    marks = np.zeros(1200, dtype=bool)
-    marks[[900, 959, 960, 990, 991, 999, 1000, 1063, 1064]] = True
+    t_load = 2 * first + phase
+    pps.segments.append(Segment(first, phase, 0, t_load, LOAD))
+    pps.loads.append({"first": first, "cycle": t_load, "decided": t_load - 4, "delay": 44, "value": LOAD})
+    return pps
 
-    counted, ambiguous = pps.clip_events(marks, "csum")
-    assert counted == [900, 959, 1064]
-    assert ambiguous == [960, 990, 991, 999]
 
-    # With a counting cycle 18 cycles after the index's first cycle, 990 counts and 991 does not
-    monkeypatch.setattr(pps_rules, "CSUM_CLIP_COUNT_CYCLE", 18)
-    counted, ambiguous = pps.clip_events(marks, "csum")
-    assert ambiguous == []
-    assert counted == [900, 959, 960, 990, 1064]
+@pytest.mark.parametrize("kind, lag", [("csum", 9), ("synth", 17)])
+@pytest.mark.parametrize("phase", [0, -1])
+def test_clip_events_against_a_load(kind, lag, phase):
+    shortened = phase == -1
+    print(f"pps: {kind} clip events around a load that {'shortens' if shortened else 'keeps'} channel sample m0 - 1")
+    first = 1000
+    pps = load_at(first, phase)
+    t_load = pps.loads[0]["cycle"]
+    settled = 2 * (first + 64) + phase
+    marks = np.zeros(1300, dtype=bool)
+    marks[[10, 63 - lag, 64 - lag, 900, first - lag - 2, first - lag - 1, first - lag, first - 1, first, first + 63 - lag,
+           first + 64 - lag, first + 64, 1200]] = True
+
+    # Count in the second cycle of channel sample g + lag, on the old scale before the load
+    for g in (900, first - lag - 2, first - lag):
+        assert pps.clip_count_cycle(g, kind) == 2 * (g + lag) + 1
+    for g in (first + 64 - lag, first + 64):
+        assert pps.clip_count_cycle(g, kind) == 2 * (g + lag) + phase + 1
+    last_before = pps.clip_count_cycle(first - lag - 1, kind)
+    assert last_before == (None if shortened else t_load - 1)
+
+    counted, dropped = pps.clip_events(marks, kind)
+    kept = [64 - lag, 900, first - lag - 2] + ([] if shortened else [first - lag - 1])
+    kept += [first + 64 - lag, first + 64, 1200]
+    assert counted == [pps.clip_count_cycle(g, kind) for g in kept]
+    assert dropped == [10, 63 - lag] + ([first - lag - 1] if shortened else []) + [first - lag, first - 1, first,
+                                                                             first + 63 - lag]
+    assert all(cycle < t_load or cycle >= settled for cycle in counted)
+    print(f"  load in cycle {t_load}, counted {len(counted)}, dropped indices {dropped}")
 
 
 def clip_case(load_after_start):
@@ -168,24 +186,43 @@ def clip_case(load_after_start):
     return run_model(case)
 
 
-def test_clip_count_refused_near_a_load():
-    print("pps: the model refuses a clip count with events in the 40 channel samples before a load")
-    model = clip_case(20)
-    assert model.control.pps.loads[0]["cycle"] == 2 * (604 + 2048) + 40
-    with pytest.raises(ValueError, match="SYNTH_CLIPS"):
-        model.counter_value("SYNTH_CLIPS", 11000)
+@pytest.mark.parametrize("load_after_start", [20, 21, 200])
+def test_clip_count_near_a_load(load_after_start):
+    print(f"pps: synth clips of a window start {load_after_start} channel samples before a load")
+    model = clip_case(load_after_start)
+    pps = model.control.pps
+    load = pps.loads[0]
+    t_load, first = load["cycle"], load["first"]
+    assert t_load == 2 * (604 + 2048) + 2 * load_after_start
+    settled = pps.cycle_of(first + pps_rules.TRANSIENT)
+    synth = np.nonzero(model.raw_synth_clip)[0]
+    starts = [window.start for window in model.control.windows if window.start < first]
+    before = [g for g in synth if g < first]
+    assert len(starts) == 3 and before
+    assert all(any(-8 <= g - start < 16 for start in starts) for g in before)
 
-    clear = clip_case(200)
-    load = clear.control.pps.loads[0]
-    value, certain = clear.counter_value("SYNTH_CLIPS", 11000)
-    starts = [window.start for window in clear.control.windows if window.start < load["first"]]
-    synth = np.nonzero(clear.synth_clip)[0]
-    before = [g for g in synth if g < load["first"]]
-    assert len(starts) == 3 and certain
-    assert before and all(any(-8 <= g - start < 16 for start in starts) for g in before)
-    assert not any(load["first"] <= g < load["first"] + pps_rules.TRANSIENT for g in synth)
-    assert value == sum(1 for g in synth if clear.control.pps.cycle_of(g) + 34 <= 11000)
-    print(f"  {value} synth clips counted, {len(before)} of them from window starts before the load")
+    # Work out every event's counting cycle from the old scale
+    old_phase = pps.segments[0].phase
+    shortened = t_load == 2 * (first - 1) + old_phase + 1
+    expected = []
+    for g in synth.tolist():
+        if g < first:
+            if shortened and g + 17 == first - 1:
+                continue
+            cycle = 2 * (g + 17) + old_phase + 1
+        else:
+            cycle = 2 * (g + 17) + pps.segments[-1].phase + 1
+        if cycle < t_load or cycle >= settled:
+            expected.append(cycle)
+    assert model.counter_events["SYNTH_CLIPS"].tolist() == expected
+    value, certain = model.counter_value("SYNTH_CLIPS", 11000)
+    assert certain and value == sum(1 for cycle in expected if cycle <= 11000)
+    near = [g for g in before if g >= first - 40]
+    if load_after_start < 40:
+        assert near, "the third start's clips must come within 40 channel samples of the load"
+        assert len(model.dropped_clips["SYNTH_CLIPS"]) > 0
+    print(f"  load in cycle {t_load}, {len(near)} clips in the 40 channel samples before it, "
+          f"{value} counted, dropped indices {model.dropped_clips['SYNTH_CLIPS']}")
 
 
 # DC update across the load
