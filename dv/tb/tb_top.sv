@@ -389,9 +389,72 @@ module tb_top;
     end
   end
 
+  // Compare the DAC port with the model
+  // dac.txt holds the model's word for every cycle of the run, with x in any
+  // digit the model leaves open. The run before a reset in mid-traffic is the
+  // same run from cycle 0, so it is compared with the same words until rst_n
+  // falls. The compare runs at the falling edge, which also holds for a
+  // zero-delay netlist.
+  logic [127:0] dac_words[$];
+  int           dac_open = 0;
+  longint       dac_compared = 0;
+  longint       dac_compared_before_reset = 0;
+  int           dac_differ = 0;
+  int           dac_errors = 0;
+
+  initial begin
+    automatic string dir = case_dir();
+    string        line;
+    string        words[$];
+    logic [127:0] word;
+    int           fd;
+
+    fd = $fopen({dir, "/dac.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_top: cannot open %s/dac.txt", dir);
+    while ($fgets(line, fd) > 0) begin
+      if (blank_line(line)) continue;
+      split_words(line, words);
+      if (words.size() != 1 || words[0].len() != 32 || $sscanf(words[0], "%h", word) != 1)
+        $fatal(1, "tb_top: dac.txt line %0d is malformed", dac_words.size() + 1);
+      if ($isunknown(word)) dac_open++;
+      dac_words.push_back(word);
+    end
+    $fclose(fd);
+    $display("tb_top: %0d DAC words from the model, %0d with open digits", dac_words.size(), dac_open);
+  end
+
+  always @(negedge clk) begin
+    if (active === 1'b1 && rst_n === 1'b1 && cycle < dac_words.size()) begin
+      if (final_segment) dac_compared++;
+      else dac_compared_before_reset++;
+      if ((dac_data ==? dac_words[cycle]) !== 1'b1) begin
+        dac_differ++;
+        dac_errors++;
+        if (dac_differ <= 8)
+          $display("ERROR tb_top: cycle %0d%s: DAC 0x%032h, model 0x%032h", cycle,
+                   final_segment ? "" : " before the reset", dac_data, dac_words[cycle]);
+      end
+    end
+  end
+
+  // Check that the whole run was compared
+  task automatic check_dac_count();
+    if (dac_compared == 0 || dac_compared < dac_words.size()) begin
+      dac_errors++;
+      $display("ERROR tb_top: %0d of the model's %0d DAC words compared", dac_compared, dac_words.size());
+    end
+    if (reset_cycle >= 0 && dac_compared_before_reset < reset_cycle) begin
+      dac_errors++;
+      $display("ERROR tb_top: %0d DAC words compared before the reset in cycle %0d", dac_compared_before_reset,
+               reset_cycle);
+    end
+    $display("tb_top: %0d DAC words compared, %0d before the reset, %0d with open digits, %0d differ",
+             dac_compared, dac_compared_before_reset, dac_open, dac_differ);
+  endtask
+
   // Count every fault
   function automatic int total_errors();
-    return apb_errors + sink_errors + check_errors + latency_errors + reset_errors;
+    return apb_errors + sink_errors + check_errors + latency_errors + reset_errors + dac_errors;
   endfunction
 
   // Report progress and guard the run
@@ -413,14 +476,15 @@ module tb_top;
     wait (check_done && latency_done);
     @(posedge clk);
     $display("tb_top: %0d cycles, %0d transfers, %0d frames, %0d beats", cycle, apb_transfers, sink_frames, sink_beats);
+    check_dac_count();
     if (records_log != 0) begin
       $display("tb_top: %0d frames entered the monitor", probed_frames);
       $fclose(records_log);
     end
     if (writes_log != 0) $fclose(writes_log);
     if (total_errors() != 0)
-      $fatal(1, "tb_top: %0d faults in case %s (APB %0d, stream %0d, frames %0d, latency %0d, reset %0d)",
-             total_errors(), name, apb_errors, sink_errors, check_errors, latency_errors, reset_errors);
+      $fatal(1, "tb_top: %0d faults in case %s (APB %0d, stream %0d, frames %0d, latency %0d, reset %0d, DAC %0d)",
+             total_errors(), name, apb_errors, sink_errors, check_errors, latency_errors, reset_errors, dac_errors);
     $display("PASS tb_top %s", name);
     $finish;
   end
