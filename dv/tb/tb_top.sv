@@ -396,6 +396,7 @@ module tb_top;
   // falls. The compare runs at the falling edge, which also holds for a
   // zero-delay netlist.
   logic [127:0] dac_words[$];
+  logic [127:0] dac_known[$];
   int           dac_open = 0;
   longint       dac_compared = 0;
   longint       dac_compared_before_reset = 0;
@@ -406,7 +407,9 @@ module tb_top;
     automatic string dir = case_dir();
     string        line;
     string        words[$];
+    string        digits;
     logic [127:0] word;
+    logic [127:0] known;
     int           fd;
 
     fd = $fopen({dir, "/dac.txt"}, "r");
@@ -414,10 +417,23 @@ module tb_top;
     while ($fgets(line, fd) > 0) begin
       if (blank_line(line)) continue;
       split_words(line, words);
-      if (words.size() != 1 || words[0].len() != 32 || $sscanf(words[0], "%h", word) != 1)
+      if (words.size() != 1 || words[0].len() != 32)
         $fatal(1, "tb_top: dac.txt line %0d is malformed", dac_words.size() + 1);
-      if ($isunknown(word)) dac_open++;
+
+      // Mask the open digits and read the rest
+      digits = words[0];
+      known = '1;
+      for (int i = 0; i < 32; i++) begin
+        if (digits[i] == "x" || digits[i] == "X") begin
+          digits[i] = "0";
+          known[4 * (31 - i) +: 4] = 4'h0;
+        end
+      end
+      if ($sscanf(digits, "%h", word) != 1)
+        $fatal(1, "tb_top: dac.txt line %0d is malformed", dac_words.size() + 1);
+      if (known != '1) dac_open++;
       dac_words.push_back(word);
+      dac_known.push_back(known);
     end
     $fclose(fd);
     $display("tb_top: %0d DAC words from the model, %0d with open digits", dac_words.size(), dac_open);
@@ -427,12 +443,12 @@ module tb_top;
     if (active === 1'b1 && rst_n === 1'b1 && cycle < dac_words.size()) begin
       if (final_segment) dac_compared++;
       else dac_compared_before_reset++;
-      if ((dac_data ==? dac_words[cycle]) !== 1'b1) begin
+      if (((dac_data ^ dac_words[cycle]) & dac_known[cycle]) !== 128'h0) begin
         dac_differ++;
         dac_errors++;
         if (dac_differ <= 8)
-          $display("ERROR tb_top: cycle %0d%s: DAC 0x%032h, model 0x%032h", cycle,
-                   final_segment ? "" : " before the reset", dac_data, dac_words[cycle]);
+          $display("ERROR tb_top: cycle %0d%s: DAC 0x%032h, model 0x%032h under mask 0x%032h", cycle,
+                   final_segment ? "" : " before the reset", dac_data, dac_words[cycle], dac_known[cycle]);
       end
     end
   end
