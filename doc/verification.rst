@@ -45,7 +45,7 @@ Every piece is a module with its own file in ``dv/tb``. The pieces share the cyc
    * - File
      - Job
    * - ``tb_top.sv``
-     - clock, reset, cycle numbering, the block, the pieces, a watchdog, port checks during reset, the logs of completed writes and monitor entries, and the closing report
+     - clock, reset, cycle numbering, the block, the pieces, a watchdog, port checks during reset, the DAC comparison, the logs of completed writes and monitor entries, and the closing report
    * - ``tb_apb.sv``
      - replays ``apb.txt``, checks ``pslverr`` and the masked read data, then runs the closing transfers
    * - ``tb_converter.sv``
@@ -69,6 +69,15 @@ Cycle numbering
 The testbench counts cycles exactly as the block counts its sample counter. When ``rst_n`` has been sampled high at two consecutive rising edges, the next cycle is cycle 0, and the block's counter C is then 4 times the cycle number. Every cycle in the case files is on this scale. ``rst_n`` is driven on the falling edge, and everything else is driven after the rising edge that starts its cycle.
 
 While the block is in reset, ``tb_top`` checks at every falling edge that ``axis_tvalid`` and ``pready`` are low and that ``dac_data`` is zero. A watchdog stops the run 100,000 cycles past the run length, and ``tb_apb`` stops when a transfer waits more than 20,000 cycles for ``pready``.
+
+DAC comparison
+~~~~~~~~~~~~~~
+
+``tb_top`` compares ``dac_data`` with the model's word in ``dac.txt`` at the falling edge of every cycle of the run, in every top-level case at both build sizes and on a netlist. The file holds one word a cycle as 32 hex digits in port layout. A digit ``x`` is left open and the testbench prints how many words have one. The model predicts every word, so no case has open digits today.
+
+Before a reset in mid-traffic the words are compared from cycle 0 until ``rst_n`` falls, and after it from cycle 0 again, because the run before the pulse replays the same stimulus. The run fails on any word that differs, when the run after the last reset compares fewer words than the file holds or none, and when fewer words than the reset cycle are compared before the pulse. The closing report gives both counts.
+
+The file takes 33 bytes a cycle, which is 5 MB for the 152,000 cycles of ``noise_floor`` and a little less than its ``noise.hex``.
 
 APB bus-functional model
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -342,6 +351,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``pps_dc_tracking``
      - two PPS starts while windows run in ADC mode, with a DC offset, noise and DC removal tracking at shift 10. The first load changes C mod 8 and the second does not, so the skipped DC update is that of a one-cycle and of a two-cycle channel sample. The shift is slow enough that ten frames after the loads change when the update is not skipped. The estimate is frozen at the end and read
      -
+   * - ``pps_clip_before_load``
+     - every tone at word 0 in phase with ``HEADROOM`` 0, so synthesis clips at every index while windows run into a PPS start whose load changes C mod 8. The events whose counting cycle comes before the load are counted. The event of index m0 - 18 loses its counting cycle to the one-cycle channel sample, and the later ones, with the bank's old samples after the load, are not counted. The windows of the PPS start clip again and are counted until a stop, so the clip counters read after the run are exact
+     -
    * - ``sweep_r6_1024``
      - a sweep of eight steps and a return at 1,024 tones, N = 1,024 and K = 1. Every step lands on the next window start while the host writes the shadow bank every 2 cycles, ``SWEEP_STATUS``, ``EPOCH`` and ``ERROR`` are read in every window, and the written bank is then swapped in. Run on the product build
      - R6
@@ -613,8 +625,7 @@ Not checked yet
 
 * A write with ``pstrb`` not all ones inside a running case, because the case format has no field for it. The closing transfers check it once per run.
 * A csum clip at the top level. At 64 tones a channel holds 4 tones, whose sum cannot reach 16 bits, so ``clip_in_phase`` reaches synthesis clips only. The synthesis unit testbench covers csum clips at 1,024 tones.
-* The clip counts around a counter load. The datapath chapter does not yet give the cycle in which a clip event is counted, so the model refuses to predict a clip counter when a clip event falls in the 40 channel samples before a load, and the cases keep clipping away from loads.
-* The DAC words of the single-chip cases. The generator writes them to ``dac.txt``, but only the two-chip bench compares them.
+* The csum clip count around a counter load at the top level, for the reason above. ``pps_clip_before_load`` covers the synth clip count, and the model's tests cover both rules.
 * A pulse that begins in the cycle in which ``PPS_CONFIG`` enables PPS, and counter reads within 5 cycles of a PPS event, which the model leaves unchecked.
 * ``GLITCHES`` after a monitor settings write that the case leaves to the run. The model leaves such reads unchecked, and the post-run check does not read the counter.
 * A monitor settings write while frames flow from a random start or on a netlist, since ``monitor-switch`` runs only the RTL from reset.
