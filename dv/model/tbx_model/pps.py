@@ -74,6 +74,14 @@ TOLERANCE_RESET = 1800
 # Cycles from the deciding cycle to the load, and channel samples from the load to the first window
 LOAD_LATENCY = 4
 START_LATENCY = 64
+# Cycles from the start pulse's first cycle to the load, beyond W
+PULSE_TO_LOAD = 3
+# Channel samples from the load in which the DAC port drives zero and no clip event is counted
+TRANSIENT = 64
+# Channel samples after reset in which no clip event is counted
+RESET_QUIET = 64
+# Channel samples from a clip event's index to the one it is counted in, in that one's second cycle
+CLIP_COUNT_LAG = {"csum": 9, "synth": 17}
 # Demodulator indices after the load whose sideband is ignored, beyond D
 SIDEBAND_QUIET = 32
 FLAG_SETTLE = 36
@@ -170,6 +178,61 @@ class Pps:
             values[min(segment.first, indices):] = segment.phase
         return values
 
+    def phase_of_cycle(self, cycles):
+        """Phase in force in each cycle: that of the last segment loaded at or before it."""
+        cycles = np.asarray(cycles)
+        values = np.zeros(cycles.shape, dtype=np.int64)
+        for segment in self.segments[1:]:
+            values[cycles >= segment.load_cycle] = segment.phase
+        return values
+
+    def to_cycle_axis(self, *arrays):
+        """Move arrays on the generator-index axis onto converter samples, indexed by 4 x cycle + lane. A
+        channel sample shortened by a load keeps only its first cycle."""
+        if all(segment.phase == 0 for segment in self.segments):
+            return arrays
+        samples = len(arrays[0])
+        shift = self.phase_of_cycle(np.arange(samples) // 4)
+        source = np.clip(np.arange(samples) - 4 * shift, 0, samples - 1)
+        return tuple(array[source] for array in arrays)
+
+    def cycle_of_group(self, groups):
+        """Cycle of each half channel sample (4 converter samples) of the generator-index axis. The second
+        half of a shortened channel sample lands on the load cycle."""
+        groups = np.asarray(groups, dtype=np.int64)
+        return groups + self.offsets_phase(int(groups.max(initial=0)) // 2 + 1)[groups // 2]
+
+    def transient_indices(self):
+        """Generator indices from each load until channel sample m0 + 64."""
+        return [(load["first"], load["first"] + TRANSIENT) for load in self.loads]
+
+    def clip_count_cycle(self, g, kind):
+        """Counting cycle of a clip event of index g: the second cycle of channel sample g + lag on the scale
+        of g. None when a load shortens that channel sample to one cycle."""
+        segment = self.segment_of_index(g)
+        target = g + CLIP_COUNT_LAG[kind]
+        for load in self.loads:
+            if load["first"] > g and target == load["first"] - 1 and load["cycle"] == 2 * target + segment.phase + 1:
+                return None
+        return 2 * target + segment.phase + 1
+
+    def clip_counted(self, cycle):
+        if cycle is None or cycle < 2 * RESET_QUIET:
+            return False
+        return not any(load["cycle"] <= cycle < self.cycle_of(load["first"] + TRANSIENT) for load in self.loads)
+
+    def clip_events(self, marks, kind):
+        """Counting cycles of the clip events that are counted, and the indices of those that are not."""
+        counted = []
+        dropped = []
+        for g in np.nonzero(marks)[0].tolist():
+            cycle = self.clip_count_cycle(g, kind)
+            if self.clip_counted(cycle):
+                counted.append(cycle)
+            else:
+                dropped.append(g)
+        return counted, dropped
+
     def cycles_of(self, g):
         return range(self.cycle_of(g), self.cycle_of(g + 1))
 
@@ -185,10 +248,10 @@ class Pps:
         p = self.level(t - 1)
         before = self.level(t - 2)
 
-        # Restart the expected time at a load
+        # Put the start pulse on the new scale at a load
         for segment in self.segments[1:]:
             if segment.load_cycle == t:
-                self.expected = segment.load_value + self.period
+                self.expected = self.start_pulse_time(segment.load_value) + self.period
                 if self.measuring is not None and self.measuring["first"] < t:
                     self.measuring = None
 
@@ -244,6 +307,10 @@ class Pps:
         self.expected = decided["time"] + self.period
         if self.armed and self.arm_cycle < t:
             self._take(t)
+
+    def start_pulse_time(self, load_value):
+        """P0, the counter value that the start pulse's first cycle would have had on the new scale."""
+        return load_value - 4 * (max(self.width, 1) + PULSE_TO_LOAD)
 
     # Take the armed start at the deciding cycle
     def _take(self, t):
