@@ -112,7 +112,7 @@ Second reading
 Review of the additions
 -----------------------
 
-The monitor statistics, PPS alignment, the sweep sequencer and the landing of settings changed the architecture. No separate review of them by engineers outside their design has been held yet. The cases below were found while they were designed and by their tests.
+The monitor statistics, PPS alignment, the sweep sequencer and the landing of settings changed the architecture. No separate review of them by engineers outside their design has been held yet. The cases below were found while they were designed, by their tests and by a code reading of the PPS, front-end and monitor additions.
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +145,21 @@ The monitor statistics, PPS alignment, the sweep sequencer and the landing of se
      - ``case-sweep_commit_rejected``, ``unit-regs``
    * - A5
      - After a PPS start the counter holds the load time T0 in the load cycle, W + 3 cycles after the pulse, while the expected time is set to T0 plus one period. The next pulse therefore arrives 4(W + 3) counter units before its expected time.
-     - low
-     - None yet. With a tolerance of at least 4(W + 3) every later pulse qualifies, which the reset values (W = 16, Tt = 1,800) meet. The limit is listed in the README's known issues.
-     - ``case-pps_load_far_back``, ``pps-two-chips`` (at W and Tt that meet the limit)
+     - medium
+     - The expected time after a load is the start pulse's own time on the new scale, T0 - 4(W + 3), plus one period, so a pulse exactly one period later lands on it with zero error (datapath chapter, Armed start).
+     - ``case-pps_exact_period_w1``, ``case-pps_exact_period_w40`` (tolerance 0, then a jitter bound of 8), ``pps-two-chips`` (tolerance 0), ``case-pps_load_far_back``
+   * - A6
+     - At a load that changes C mod 8 the DC estimate took one update from a channel sample of one cycle, and the DAC words of the 48 channel samples after any load carried old samples through the new phase. Two chips fed the same pulse then disagreed on their DAC words after the load, and the model could not predict either.
+     - medium
+     - The front end skips the DC update of the channel sample that holds the cycle before the load. The DAC port drives zero and no clip event is counted from the load cycle until 64 channel samples later, with the settling flag of the time base that also covers reset (datapath chapter, Counter load).
+     - ``case-pps_dc_tracking``, ``case-pps_clip_before_load``, ``pps-two-chips`` (DAC words compared from the load cycle at skews 1 to 3), ``unit-synth`` (two loads with clipping on both sides)
+   * - A7
+     - A monitor settings write while frames flow could switch the monitor inside a frame, or at a frame other than the one the rule gives, and no top-level test would see it, because the cases wrote the settings only between frames.
+     - medium
+     - None needed in the design. The rule was restated at the result buffer's output, which the testbench can observe, and a case writes the settings while frames flow.
+     - ``monitor-switch`` (nine writes, inside frames, at a frame's first record and in a long stall, each placed at exactly one frame)
+   * - A8
+     - The assertions of the banks that skip a counter load detected it from a jump of the counter, which the unit testbenches' own time base always showed, so some assertions of ``tbx_synth``, ``tbx_anly`` and ``tbx_fft16`` never ran in those testbenches.
+     - medium
+     - The assertions skip a load by the time base's load flag, which the unit testbenches drive. An inverted output check that passed ``unit-anly`` before now fails it.
+     - ``unit-anly``, ``unit-synth``
