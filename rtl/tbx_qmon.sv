@@ -757,39 +757,43 @@ module tbx_qmon
   else $error("tbx_qmon: write-back address differs from the read");
 
   // Check the pipelined arithmetic against the formulas written whole
-  // These checks fire in the coverage build's simulator although every record there matches the
-  // model, so that build leaves them out until the difference is understood.
-`ifndef VERILATOR
+  // Keep every value that $past samples in these module-level arrays, not in the generate block.
+  // The coverage build's Verilator 5.052 takes $past of a net declared inside a generate loop from
+  // the loop's first iteration, so the Q checks would compare against the I formulas.
+  logic [PARTS-1:0][VALUE_BITS-1:0] magnitude_check;
+  logic [PARTS-1:0]                 over_check;
+  logic [PARTS-1:0][  VAR_BITS-1:0] variance_check;
+  logic [PARTS-1:0][ MEAN_BITS-1:0] mean_check;
+
   for (genvar part = 0; part < PARTS; part++) begin : g_part_check
-    logic signed [VALUE_BITS:0] diff_check;
-    logic [VALUE_BITS-1:0] magnitude_check;
-    logic signed [STEP_BITS-1:0] mean_check;
-    logic [2*VALUE_BITS-1:0] energy_check;
-    logic [K2_BITS+VAR_BITS-1:0] limit_check;
-    logic signed [2*VALUE_BITS:0] step_check;
-    logic [VAR_BITS-1:0] variance_check;
+    logic signed [VALUE_BITS:0] diff_whole;
+    logic [2*VALUE_BITS-1:0] energy_whole;
+    logic [K2_BITS+VAR_BITS-1:0] limit_whole;
+    logic signed [2*VALUE_BITS:0] step_whole;
     logic judged;
 
     // Take d, |d| and m' from the inputs of stage 3
-    assign diff_check = (VALUE_BITS + 1)'(g_part[part].value_3)
+    assign diff_whole = (VALUE_BITS + 1)'(g_part[part].value_3)
         - (VALUE_BITS + 1)'($signed(state_3.mean[part]) >>> FRACTION_BITS);
-    assign magnitude_check = (diff_check > (VALUE_BITS + 1)'($signed(MAGNITUDE_OVER))) ? MAGNITUDE_OVER
-        : (diff_check < -(VALUE_BITS + 1)'($signed(MAGNITUDE_OVER))) ? MAGNITUDE_UNDER
-        : (diff_check < 0) ? VALUE_BITS'(-diff_check) : VALUE_BITS'(diff_check);
-    assign mean_check = $signed(state_3.mean[part]) + ((STEP_BITS'($signed({
+    assign magnitude_check[part] = (diff_whole > (VALUE_BITS + 1)'($signed(MAGNITUDE_OVER)))
+        ? MAGNITUDE_OVER
+        : (diff_whole < -(VALUE_BITS + 1)'($signed(MAGNITUDE_OVER))) ? MAGNITUDE_UNDER
+        : (diff_whole < 0) ? VALUE_BITS'(-diff_whole) : VALUE_BITS'(diff_whole);
+    assign mean_check[part] = MEAN_BITS'($signed(state_3.mean[part]) + ((STEP_BITS'($signed({
       g_part[part].value_3, FRACTION_BITS'(0)
-    })) - STEP_BITS'($signed(state_3.mean[part]))) >>> ctl_q[STAGE_STATE].frame.mean_shift);
+    })) - STEP_BITS'($signed(state_3.mean[part]))) >>> ctl_q[STAGE_STATE].frame.mean_shift));
 
     // Take e, k^2 v and v' from |d| and v in stage 4
-    assign energy_check = (2 * VALUE_BITS)'(g_part[part].magnitude_4)
+    assign energy_whole = (2 * VALUE_BITS)'(g_part[part].magnitude_4)
         * (2 * VALUE_BITS)'(g_part[part].magnitude_4);
-    assign limit_check = (K2_BITS + VAR_BITS)'(ctl_q[STAGE_STATE+1].frame.k2)
+    assign limit_whole = (K2_BITS + VAR_BITS)'(ctl_q[STAGE_STATE+1].frame.k2)
         * (K2_BITS + VAR_BITS)'(g_part[part].var_q[STAGE_STATE+1]);
-    assign step_check = ($signed({1'b0, energy_check})
+    assign over_check[part] = (K2_BITS + VAR_BITS)'(energy_whole) > limit_whole;
+    assign step_whole = ($signed({1'b0, energy_whole})
         - $signed({2'b0, g_part[part].var_q[STAGE_STATE+1]}))
         >>> ctl_q[STAGE_STATE+1].frame.var_shift;
-    assign variance_check = VAR_BITS'($signed({2'b0, g_part[part].var_q[STAGE_STATE+1]})
-        + step_check);
+    assign variance_check[part] = VAR_BITS'($signed({2'b0, g_part[part].var_q[STAGE_STATE+1]})
+        + step_whole);
 
     // Only a tone that is not fresh holds a state read from the RAM
     assign judged = mark_q[STAGE_DECIDE].valid && ctl_q[STAGE_DECIDE].active
@@ -799,32 +803,30 @@ module tbx_qmon
     assert property (@(posedge clk) disable iff (checks_off)
       mark_q[STAGE_STATE+1].valid && ctl_q[STAGE_STATE+1].active
           && !ctl_q[STAGE_STATE+1].fresh |-> g_part[part].magnitude_4 == $past(
-        magnitude_check
+        magnitude_check[part]
     ))
     else $error("tbx_qmon: |d| of part %0d differs from the saturated difference", part);
 
     a_comparison :
     assert property (@(posedge clk) disable iff (checks_off) judged |-> over_9[part] == $past(
-        (K2_BITS + VAR_BITS)'(energy_check) > limit_check, STAGE_DECIDE - STAGE_STATE - 1
+        over_check[part], STAGE_DECIDE - STAGE_STATE - 1
     ))
     else $error("tbx_qmon: comparison of part %0d differs from e > k^2 v", part);
 
     a_variance_update :
     assert property (@(posedge clk) disable iff (checks_off)
       judged |-> g_part[part].var_update_9 == $past(
-        variance_check, STAGE_DECIDE - STAGE_STATE - 1
+        variance_check[part], STAGE_DECIDE - STAGE_STATE - 1
     ))
     else $error("tbx_qmon: variance update of part %0d differs from v + ((e - v) >>> s_v)", part);
 
     a_mean_update :
     assert property (@(posedge clk) disable iff (checks_off)
-      judged |-> g_part[part].mean_update_9 == MEAN_BITS'($past(
-        mean_check, STAGE_DECIDE - STAGE_STATE
-    )))
+      judged |-> g_part[part].mean_update_9 == $past(
+        mean_check[part], STAGE_DECIDE - STAGE_STATE
+    ))
     else $error("tbx_qmon: mean update of part %0d differs from m + ((x 2^8 - m) >>> s_m)", part);
   end
-
-`endif
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_check
     a_read_write_apart :
