@@ -140,6 +140,11 @@ build-cases-%: build-design
 mutants:
 	$(PYTHON) scripts/run_mutants.py
 
+# Equivalence proofs of every mutant listed in dv/mutants/equivalent.txt, one hour each at most
+.PHONY: mutant-proofs
+mutant-proofs:
+	$(PYTHON) scripts/prove_mutant.py --work $(BUILD)/equivalence --timeout 3600
+
 product-case-%:
 	@mkdir -p $(BUILD)/cases/$*
 	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json --out $(BUILD)/cases/$*

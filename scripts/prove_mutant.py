@@ -1,59 +1,143 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the design with eqy."""
+"""Prove surviving mutants equivalent to the design with eqy, or with a SymbiYosys miter."""
 
 import argparse
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from run_mutants import apply, load_rows  # noqa: E402
+from run_mutants import apply, load_rows, load_waivers  # noqa: E402
+
+CONFIGS = pathlib.Path("dv/mutants/equivalence")
+LOG_TAIL = 15
+KILL_GRACE = 30
+
+# Lines that a prover prints only when every part of the proof holds
+PROVED = {"eqy": ("Successfully proved designs equivalent", "DONE (PASS, rc=0)"),
+          "sby": ("DONE (PASS, rc=0)",)}
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("dv/mutants/mutants.tsv"))
-    parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/equivalence"))
-    parser.add_argument("--timeout", type=int, default=3600)
-    parser.add_argument("mutant")
-    args = parser.parse_args()
+def run_tool(command, cwd, log, timeout):
+    """Run a prover in its own process group, so that a time-out ends its children too."""
+    with log.open("w") as out:
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(timeout=KILL_GRACE)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            return None
 
-    rows = {row["id"]: row for row in load_rows(args.table)}
-    row = rows[args.mutant]
-    folder = pathlib.Path("dv/mutants/equivalence")
-    config = folder / f"{args.mutant}.eqy"
-    # A unit too small for partitions is proved as a miter of both copies instead
-    miter = (folder / f"{args.mutant}.sby").exists()
+
+def show_tail(log):
+    lines = log.read_text(errors="replace").splitlines() if log.exists() else []
+    for line in lines[-LOG_TAIL:]:
+        print(f"    {line}")
+
+
+def prove(mutant, rows, work_root, timeout):
+    """Prove one mutant and return whether it held and the verdict."""
+    row = rows.get(mutant)
+    if row is None:
+        return False, "not in the mutant table"
+    if row["old"] == row["new"]:
+        return False, "mutated text equals the original"
+
+    # Pick the configuration, a miter when the mutant has one
+    config = CONFIGS / f"{mutant}.eqy"
+    miter = (CONFIGS / f"{mutant}.sby").exists()
     if miter:
-        config = folder / f"{args.mutant}.sby"
-    work = args.work / args.mutant
+        config = CONFIGS / f"{mutant}.sby"
+        if not (CONFIGS / f"{mutant}_miter.sv").exists():
+            return False, f"no miter {CONFIGS / f'{mutant}_miter.sv'}"
+    if not config.exists():
+        return False, f"no configuration {CONFIGS / mutant}.eqy or .sby"
+    tool = "sby" if miter else "eqy"
+    if shutil.which(tool) is None:
+        return False, f"{tool} not found"
+
+    # Copy the design twice and mutate one copy
+    work = work_root / mutant
     if work.exists():
         shutil.rmtree(work)
     for side in ("gold", "gate"):
         shutil.copytree("rtl", work / side / "rtl")
         shutil.copytree("dv/macros", work / side / "macros")
     if not apply(work / "gate", row):
-        print(f"{args.mutant}: line {row['file']}:{row['line']} no longer holds the mutated text")
-        return 1
+        return False, f"line gone, {row['file']}:{row['line']} no longer holds the mutated text"
     shutil.copy2(config, work / config.name)
     if miter:
         # Rename the mutated module so that both copies can sit in one design
         mutated = work / "gate" / row["file"]
         module = pathlib.Path(row["file"]).stem
         mutated.write_text(mutated.read_text().replace(f"module {module}", f"module {module}_gate", 1))
-        shutil.copy2(folder / f"{args.mutant}_miter.sv", work / f"{args.mutant}_miter.sv")
+        shutil.copy2(CONFIGS / f"{mutant}_miter.sv", work / f"{mutant}_miter.sv")
 
-    print(f"{args.mutant}: proving {row['file']}:{row['line']} equivalent ({row['old']} -> {row['new']})", flush=True)
-    try:
-        command = ["sby", "-f", config.name] if miter else ["eqy", "-f", config.name]
-        result = subprocess.run(command, cwd=work, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        print(f"{args.mutant}: no answer within {args.timeout} s, so not proved")
-        return 1
-    verdict = "proved equivalent" if result.returncode == 0 else f"not proved (exit {result.returncode})"
-    print(f"{args.mutant}: {verdict}")
-    return result.returncode
+    # Run the prover and read its verdict
+    print(f"{mutant}: proving {row['file']}:{row['line']} equivalent ({row['old']} -> {row['new']}) with {tool}",
+          flush=True)
+    log = work / f"{tool}.log"
+    code = run_tool([tool, "-f", config.name], work, log, timeout)
+    if code is None:
+        show_tail(log)
+        return False, f"no answer within {timeout} s, log {log}"
+    if code != 0:
+        show_tail(log)
+        return False, f"not proved, {tool} exit {code}, log {log}"
+    text = log.read_text(errors="replace")
+    if not all(line in text for line in PROVED[tool]):
+        show_tail(log)
+        return False, f"{tool} gave no verdict, log {log}"
+    return True, f"proved equivalent by {tool}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("dv/mutants/mutants.tsv"))
+    parser.add_argument("--equivalent", type=pathlib.Path, default=pathlib.Path("dv/mutants/equivalent.txt"),
+                        help="list of proved mutants, used when no mutant is named")
+    parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/equivalence"))
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds allowed for each proof")
+    parser.add_argument("mutants", nargs="*", help="mutant ids, every one of the list when none is named")
+    args = parser.parse_args()
+
+    rows = {row["id"]: row for row in load_rows(args.table)}
+    mutants = args.mutants
+    if not mutants:
+        if not args.equivalent.exists():
+            print(f"mutant proofs: no list {args.equivalent}")
+            return 1
+        mutants = list(load_waivers(args.equivalent))
+        if not mutants:
+            print(f"mutant proofs: {args.equivalent} lists no proof")
+            return 1
+        print(f"mutant proofs: {len(mutants)} listed in {args.equivalent} ({' '.join(mutants)}), "
+              f"{args.timeout} s each", flush=True)
+
+    # Prove one after another
+    passed = failed = 0
+    for mutant in mutants:
+        start = time.monotonic()
+        held, verdict = prove(mutant, rows, args.work, args.timeout)
+        seconds = time.monotonic() - start
+        print(f"{mutant} {'PASS' if held else 'FAIL'} ({seconds:.0f} s): {verdict}", flush=True)
+        if held:
+            passed += 1
+        else:
+            failed += 1
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
