@@ -591,7 +591,7 @@ The first draw had 30 rows. Four of them did not compile (three part-selects and
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
 
-The equivalence proofs are run by hand, because each takes minutes, and ``dv/mutants/equivalent.txt`` records them. All four were run again on the current design. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, one after another with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. It takes about 20 minutes, so it runs before a release and not in CI. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
 
 Continuous integration
 ----------------------
