@@ -23,7 +23,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
            OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(FLOW_THREADS) \
            SYNTH_NETLIST_FILES=$(PNR_NETLIST)
 
-.PHONY: synth synth-product synth-small pnr pnr-summary equivalence gate-sim gate-sim-routed
+.PHONY: synth synth-product synth-small pnr pnr-summary pnr-joined equivalence gate-sim gate-sim-routed
 
 # Synthesize both builds at the slow corner
 synth: synth-product synth-small
@@ -62,7 +62,8 @@ pnr-%: $(PNR_NETLIST)
 	@echo "pnr: $* routed"
 
 pnr-summary:
-	@$(PYTHON) scripts/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt
+	@$(PYTHON) scripts/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) --netlist $(PNR_NETLIST) | tee $(PNR_DIR)/summary.txt; \
+	  exit $${PIPESTATUS[0]}
 
 # Join the routed units under the synthesized top
 ROUTED_NETLIST := $(PNR_DIR)/tbx_top_routed.v
@@ -71,6 +72,25 @@ ROUTED_UNITS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/results/asap7/tbx/$(unit)
 $(ROUTED_NETLIST): $(ROUTED_UNITS)
 	awk '/^module tbx_top\(/,/^endmodule/' $(PNR_NETLIST) > $@
 	cat $(ROUTED_UNITS) >> $@
+
+# Time the routed units joined under the synthesized top, at both corners
+JOINED_DIR := $(PNR_DIR)/joined
+JOINED_CELLS = $(foreach group,AO_RVT_$(1)_nldm_211120.lib.gz INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+                 OA_RVT_$(1)_nldm_211120.lib.gz SEQ_RVT_$(1)_nldm_220123.lib SIMPLE_RVT_$(1)_nldm_211120.lib.gz,\
+                 $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$(group))
+
+pnr-joined: $(ROUTED_NETLIST)
+	@mkdir -p $(JOINED_DIR)
+	@echo "pnr-joined: $(words $(PNR_UNITS)) routed units under tbx_top"
+	JOINED_DIR=$(JOINED_DIR) PNR_DIR=$(PNR_DIR) JOINED_NETLIST=$(ROUTED_NETLIST) \
+	  JOINED_UNITS="$(PNR_UNITS)" JOINED_SDC=$(abspath syn/constraints.sdc) \
+	  JOINED_WC_LIBS="$(call JOINED_CELLS,SS) $(EQUIV_MACRO_LIBS)" \
+	  JOINED_BC_LIBS="$(call JOINED_CELLS,FF) $(EQUIV_MACRO_LIBS)" \
+	  $(ROUTER_EXE) -no_init -no_splash -threads $(FLOW_THREADS) -exit syn/joined_timing.tcl \
+	  > $(JOINED_DIR)/joined.log 2>&1 || { tail -30 $(JOINED_DIR)/joined.log; exit 1; }
+	@grep -q '^joined: done' $(JOINED_DIR)/joined.log || { tail -30 $(JOINED_DIR)/joined.log; \
+	  echo "pnr-joined: the timing run stopped early"; exit 1; }
+	@$(PYTHON) scripts/joined_summary.py $(JOINED_DIR) | tee $(JOINED_DIR)/summary.txt; exit $${PIPESTATUS[0]}
 
 # Gate-level run of one top-level case, from unknown register values
 GATE_CASE ?= loopback_basic
