@@ -18,5 +18,14 @@ set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# The reset input only feeds the release synchronizer, whose flops take it asynchronously
-set_false_path -from [get_ports rst_n]
+# Time the synchronized reset like a data input
+# The chip reset only feeds the release synchronizer, whose flops take it asynchronously, so it
+# is a false path in tbx_top and tbx_reset_sync. In every other unit rst_n is the synchronizer's
+# output, launched by clk, and it gets the data port budgets so that the recovery and removal of
+# the clears are timed and repaired in each unit.
+if {[llength [get_cells -quiet u_reset_sync]] || [llength [get_ports -quiet rst_sync_n]]} {
+  set_false_path -from [get_ports rst_n]
+} else {
+  set_input_delay -clock clk -max $input_max [get_ports rst_n]
+  set_input_delay -clock clk -min $input_min [get_ports rst_n]
+}
