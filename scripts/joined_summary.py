@@ -40,7 +40,7 @@ def main():
 
     problems = []
     rows = []
-    for scope in ("border", "all"):
+    for scope in ("border", "units", "all"):
         for corner in CORNERS:
             for check in CHECKS:
                 report = args.folder / f"{scope}_{check}_{corner}.rpt"
@@ -68,7 +68,7 @@ def main():
         for problem in problems:
             print(f"pnr-joined: FAIL {problem}")
         sys.exit(1)
-    print("pnr-joined: no negative setup or hold slack across unit borders or inside units, WC and BC")
+    print("pnr-joined: no negative setup or hold slack at WC or BC, across unit borders or anywhere else")
 
 
 if __name__ == "__main__":

@@ -71,12 +71,17 @@ foreach corner $corners {
   report_clock_latency -corner $corner > $out_dir/latency_$corner.rpt
 }
 
-# Write the worst paths across a unit border, then the worst of all paths
+# Write the worst paths across a unit border, those between two units' registers, then all paths
+set registers [all_registers]
 foreach corner $corners {
   report_checks -corner $corner -path_delay max -through $border_pins -group_path_count 10 \
     -format full_clock -fields {slew capacitance fanout} > $out_dir/border_setup_$corner.rpt
   report_checks -corner $corner -path_delay min -through $border_pins -group_path_count 10 \
     -format full_clock -fields {slew capacitance fanout} > $out_dir/border_hold_$corner.rpt
+  report_checks -corner $corner -path_delay max -from $registers -through $border_pins -to $registers \
+    -group_path_count 10 > $out_dir/units_setup_$corner.rpt
+  report_checks -corner $corner -path_delay min -from $registers -through $border_pins -to $registers \
+    -group_path_count 10 > $out_dir/units_hold_$corner.rpt
   report_checks -corner $corner -path_delay max -group_path_count 5 > $out_dir/all_setup_$corner.rpt
   report_checks -corner $corner -path_delay min -group_path_count 5 > $out_dir/all_hold_$corner.rpt
   puts "joined: $corner paths written"
