@@ -130,9 +130,10 @@ equivalence: equivalence-synth equivalence-routed
 # Write the reference of the RTL and the job, then prove it; the checker wants its
 # inputs one folder below the folder it runs in.
 # golden_x is dont_care because the reference holds x in a memory read and a constant
-# (in/ref.findings), which the netlist may resolve to any value. control_rule is off because the checker pairs no register of the
-# reference with the last flop of the reset synchronizer, which drives every clear, so
-# pulses on the clears go unchecked.
+# (in/ref.findings), which the netlist may resolve to any value. control_rule is off because the
+# checker pairs no register of the reference with the last flop of the reset synchronizer, which
+# drives every clear, so pulses on the clears go unchecked. keep_registered: ['@synchronizers']
+# does not give that flop a partner (exit 2 after 27 minutes on the synthesized netlist).
 equivalence-synth: $(PNR_NETLIST)
 	@mkdir -p $(EQUIV_DIR)/synth/in
 	cp $(PNR_NETLIST) $(EQUIV_DIR)/synth/in/net.v
