@@ -48,6 +48,9 @@ The figures below were taken on a machine of 8 cores shared with other jobs, wit
    * - ``make synth-small``
      - 1.2 min
      - 2.5 GB
+   * - ``make synth-product``, 2 threads
+     - 6.5 min
+     - 4.8 GB
    * - ``make pnr``, two units at a time
      - 18 to 25 min
      - 1.6 GB for each unit
@@ -155,7 +158,7 @@ Synthesis, measured by ``make synth`` at the slow corner. The slack of the timin
      - 333,349.2
      - −173.6 ps
      - +22 ps
-     - an earlier commit, not rerun
+     - ``700693d``, ``make synth-product``
    * - 64 tones
      - 375,579
      - 95,024
@@ -164,7 +167,7 @@ Synthesis, measured by ``make synth`` at the slow corner. The slack of the timin
      - +126 ps
      - ``700693d``, ``make synth-small``
 
-The target is no negative slack in the timing report at 450 MHz. The 64-tone build meets it, with the worst path from ``paddr[11]`` to ``u_regs/u_settings.fe_slot[0][16]``. The 1,024-tone build missed it on its last run, by 173.6 ps from ``paddr[1]`` to ``u_regs.u_table.u_stage.step[10]`` and by 125.5 ps from ``paddr[1]`` to ``u_regs.u_sweep.offset[8]``. These paths start at an APB input, which the constraints give a 600 ps input delay, and run through the address decode of the register file, whose nets drive many loads before any buffering, into the registers that a commit or a sweep GO loads.
+The target is no negative slack in the timing report at 450 MHz. The 64-tone build meets it, with the worst path from ``paddr[11]`` to ``u_regs/u_settings.fe_slot[0][16]``. The 1,024-tone build misses it by 173.6 ps from ``paddr[1]`` to ``u_regs.u_table.u_stage.step[10]`` and by 125.5 ps from ``paddr[1]`` to ``u_regs.u_sweep.offset[8]``. These paths start at an APB input, which the constraints give a 600 ps input delay, and run through the address decode of the register file, whose nets drive many loads before any buffering, into the registers that a commit or a sweep GO loads.
 
 Layout of the 64-tone units, measured by ``make pnr``. Cells are the standard cells after layout, with tap and tie cells but without fill cells. Slacks are in picoseconds after detailed routing, with parasitics extracted from the routed wires, and include the recovery and removal checks of the clears.
 
@@ -358,6 +361,5 @@ Not run
 -------
 
 * Layout of the 64-tone block as one design, and any layout of the 1,024-tone build.
-* Synthesis of the 1,024-tone build on ``700693d``.
 * Equivalence and gate-level runs of the 1,024-tone build.
 * The GDS merge and DRC of the layout outside the router. The flow stops at the final report.
