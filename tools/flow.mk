@@ -132,8 +132,9 @@ equivalence: equivalence-synth equivalence-routed
 # golden_x is dont_care because the reference holds x in a memory read and a constant
 # (in/ref.findings), which the netlist may resolve to any value. control_rule is off because the
 # checker pairs no register of the reference with the last flop of the reset synchronizer, which
-# drives every clear, so pulses on the clears go unchecked. keep_registered: ['@synchronizers']
-# does not give that flop a partner (exit 2 after 27 minutes on the synthesized netlist).
+# drives every clear, so pulses on the clears go unchecked. Neither keep_registered:
+# ['@synchronizers'] nor controls: plain gives that flop a partner (exit 2 on the synthesized
+# netlist after 27 and 12 minutes).
 equivalence-synth: $(PNR_NETLIST)
 	@mkdir -p $(EQUIV_DIR)/synth/in
 	cp $(PNR_NETLIST) $(EQUIV_DIR)/synth/in/net.v
