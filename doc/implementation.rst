@@ -133,7 +133,7 @@ Equivalence settings
      - 3,600 s
      - A check that runs out of time fails.
 
-The glitch rule was tried again on the current synthesized netlist, with the synchronizer's registers required to stay in the netlist. The check again ended without an answer for the same flop, after 27 minutes, so the rule stays off.
+The glitch rule was tried twice more on the current synthesized netlist, once with the synchronizer's registers required to stay in the netlist and once with clears allowed only from one input or a synchronizer. Both checks ended without an answer for the same flop, after 27 and 12 minutes, so the rule stays off.
 
 Results
 -------
