@@ -87,7 +87,7 @@ module tbx_demod_formal
   end
 
   // Leave the data free, it does not reach the properties
-  assign tick = '{count: '0, cs_first: cs_first, parity: 1'b0};
+  assign tick = '{count: '0, cs_first: cs_first, parity: 1'b0, load: 1'b0, settled: 1'b1};
   assign refs.sign = '0;
   assign refs.sideband = '{clip: clip_in, abort_win: abort_in, start: start_in, finish: finish_in};
   assign anly = '0;
