@@ -45,6 +45,9 @@ Results
    * - ``register_no_wait``
      - every access outside the tone table completes in its first access cycle
      - unbounded (PDR)
+   * - ``access_phase``, ``request_captured``
+     - the access phase that the register file follows in its bus flops is the access phase of the bus, and in it the captured address, direction, write data and strobes equal those on the bus
+     - unbounded (PDR)
    * - ``table_wait_bound``
      - a tone-table access waits at most 2T - 1 cycles (31 at 16 tones), behind the clear pass and then a staging pass of the same bank
      - unbounded (PDR), 16 tones

@@ -102,7 +102,7 @@ Reset clears every register, counter, pointer and state machine. The datapath re
 APB behaviour
 -------------
 
-Registers answer in the first access cycle, with no wait state. Table accesses wait as described below. ``pslverr`` is given with ``pready`` when a request is rejected. A rejected write changes nothing but its error bit. Reads of unmapped addresses return zero with ``pslverr``. Every register is 32 bits and must be accessed at a word address. Bits that a register does not define are ignored on a write and read as zero. The value checks below look at the whole written word.
+Registers answer in the first access cycle, with no wait state. Table accesses wait as described below. The register file decodes every access from copies of the bus signals taken in the cycle before. A transfer must therefore follow APB4, with ``psel``, ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` held from the setup phase until ``pready`` and the access phase directly after the setup phase. ``pslverr`` is given with ``pready`` when a request is rejected. A rejected write changes nothing but its error bit. Reads of unmapped addresses return zero with ``pslverr``. Every register is 32 bits and must be accessed at a word address. Bits that a register does not define are ignored on a write and read as zero. The value checks below look at the whole written word.
 
 When a request meets more than one rule, the first row of the table below that applies gives the error bit. A write of ``ERROR`` clears the bits written as one and sets none. ``CONTROL`` written with neither bit, and STOP while the engine is idle or stopping, are accepted and do nothing. The same holds for ``SWEEP_CONTROL`` written with neither bit, and for its STOP while no sweep runs.
 

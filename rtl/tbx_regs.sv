@@ -125,9 +125,13 @@ module tbx_regs
   } table_rsp_t;
 
   // APB request fields
+  logic                             psel_q;
+  logic                             penable_q;
+  logic                             pready_q;
   logic                             access;
   logic                             complete;
   logic         [APB_ADDR_BITS-1:0] address;
+  logic                             write;
   logic         [APB_DATA_BITS-1:0] wdata;
   logic                             strobe_full;
   logic                             register_hit;
@@ -206,11 +210,38 @@ module tbx_regs
   settings_req_t                    settings_req;
   settings_rsp_t                    settings_rsp;
 
+  // Follow the bus phase in flops
+  // A cycle is an access phase when psel was set in the cycle before and that cycle completed no
+  // transfer, so no APB input reaches a register or a port of the unit in the same cycle. The
+  // bus flops load in reset too, because an access that waits through reset completes in the
+  // first cycle after it.
+  always_ff @(posedge clk) begin
+    psel_q    <= apb_req.psel;
+    penable_q <= apb_req.penable;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q <= 1'b0;
+    end else begin
+      pready_q <= apb_rsp.pready;
+    end
+  end
+
+  assign access = psel_q && !(penable_q && pready_q);
+
+  // Capture the request outside the access phase
+  // APB4 holds it from the setup phase until pready, so the access is decoded from these flops.
+  always_ff @(posedge clk) begin
+    if (!access) begin
+      address     <= apb_req.paddr;
+      write       <= apb_req.pwrite;
+      wdata       <= apb_req.pwdata;
+      strobe_full <= (apb_req.pstrb == 4'hF);
+    end
+  end
+
   // Decode the access
-  assign access = apb_req.psel && apb_req.penable;
-  assign address = apb_req.paddr;
-  assign wdata = apb_req.pwdata;
-  assign strobe_full = (apb_req.pstrb == 4'hF);
   assign register_hit = (address[APB_ADDR_BITS-1:8] == '0) && (address[1:0] == 2'b00);
   assign table_bank = address[TABLE_BANK_BIT];
   assign table_tone = address[TABLE_TONE_LSB+:TONE_BITS];
@@ -271,9 +302,9 @@ module tbx_regs
     host_en          = 1'b0;
     host_we          = 1'b0;
 
-    if (apb_req.pwrite && !strobe_full) begin
+    if (write && !strobe_full) begin
       fail[ERR_ADDRESS] = 1'b1;
-    end else if (register_hit && apb_req.pwrite) begin
+    end else if (register_hit && write) begin
       unique case (address[7:0])
         ADDR_CONTROL[7:0]: begin
           if (wdata[CONTROL_START] && wdata[CONTROL_STOP]) begin
@@ -399,7 +430,7 @@ module tbx_regs
         rdata = pps_page_rsp.rdata;
         fail  = pps_page_rsp.fail;
       end
-    end else if (table_hit && apb_req.pwrite) begin
+    end else if (table_hit && write) begin
       if (table_bank == active_bank || pending_swap) begin
         fail[ERR_TABLE] = 1'b1;
       end else if (!table_word) begin
@@ -429,7 +460,7 @@ module tbx_regs
 
   assign apb_rsp.pready = complete && rst_n;
   assign apb_rsp.pslverr = complete && rst_n && (fail != '0);
-  assign apb_rsp.prdata = (complete && rst_n && !apb_req.pwrite && fail == '0) ? rdata : '0;
+  assign apb_rsp.prdata = (complete && rst_n && !write && fail == '0) ? rdata : '0;
 
   // Update the error bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -627,13 +658,13 @@ module tbx_regs
   // A page sees the access only when the strobes are full, so it never writes on a rejected one.
   always_comb begin
     mon_page_req        = '0;
-    mon_page_req.write  = apb_req.pwrite;
+    mon_page_req.write  = write;
     mon_page_req.offset = address[PAGE_OFFSET_BITS-1:0];
     mon_page_req.wdata  = wdata;
     pps_page_req        = mon_page_req;
-    mon_page_req.access = access && page_region && (strobe_full || !apb_req.pwrite)
+    mon_page_req.access = access && page_region && (strobe_full || !write)
         && address[PAGE_OFFSET_BITS] == 1'(PAGE_MON);
-    pps_page_req.access = access && page_region && (strobe_full || !apb_req.pwrite)
+    pps_page_req.access = access && page_region && (strobe_full || !write)
         && address[PAGE_OFFSET_BITS] == 1'(PAGE_PPS);
   end
 
@@ -710,6 +741,17 @@ module tbx_regs
       apb_req.pwdata
   )))
   else $error("tbx_regs: request changed during a wait state");
+
+  a_access_phase :
+  assert property (@(posedge clk) disable iff (checks_off)
+      access == (apb_req.psel && apb_req.penable))
+  else $error("tbx_regs: access phase of the bus flops differs from the bus");
+
+  a_request_captured :
+  assert property (@(posedge clk) disable iff (checks_off)
+      access |-> address == apb_req.paddr && write == apb_req.pwrite
+      && (!write || (wdata == apb_req.pwdata && strobe_full == (apb_req.pstrb == 4'hF))))
+  else $error("tbx_regs: access phase differs from the request captured in its setup phase");
 
   a_register_no_wait :
   assert property (@(posedge clk) disable iff (checks_off) (access && register_hit) |-> ready)

@@ -195,6 +195,10 @@ module tbx_regs_formal
       p_rejected_no_command : assert (!rejected_write || !(time_req.start || time_req.stop));
       p_rejected_no_table_write : assert (!rejected_write || !(dut.host_en && dut.host_we));
       p_start_when_allowed : assert (!time_req.start || time_rsp.start_allowed);
+      p_access_phase : assert (dut.access == access);
+      p_request_captured : assert (!access || (dut.address == apb_req.paddr
+          && dut.write == apb_req.pwrite && (!dut.write || (dut.wdata == apb_req.pwdata
+          && dut.strobe_full == (apb_req.pstrb == 4'hF)))));
 `endif
     end
   end
