@@ -44,7 +44,7 @@ module tbx_mon_regs
   logic                         write_settings;
   logic                         write_glitches;
   logic     [APB_DATA_BITS-1:0] settings_word;
-  logic     [ COUNTER_BITS-1:0] glitches_q;
+  logic     [ COUNTER_BITS-1:0] glitch_count;
   mon_cfg_t                     cfg_q;
 
   assign write = req.access && req.write;
@@ -78,7 +78,7 @@ module tbx_mon_regs
           end
         end
         OFFSET_GLITCHES: begin
-          rsp.rdata = glitches_q;
+          rsp.rdata = glitch_count;
           write_glitches = write;
         end
         default: rsp.fail[ERR_ADDRESS] = 1'b1;
@@ -114,16 +114,17 @@ module tbx_mon_regs
   assign mon_cfg = cfg_q;
 
   // Count glitches
-  // A clearing write and an event in the same cycle leave the count at one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      glitches_q <= '0;
-    end else if (write_glitches) begin
-      glitches_q <= COUNTER_BITS'(mon_events.glitch);
-    end else if (mon_events.glitch && glitches_q != '1) begin
-      glitches_q <= glitches_q + 1'b1;
-    end
-  end
+  tbx_counters #(
+      .COUNTERS(1),
+      .WIDTH   (COUNTER_BITS)
+  ) u_counters (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (write_glitches),
+      .select(1'b0),
+      .events(mon_events.glitch),
+      .value (glitch_count)
+  );
 
 `ifndef SYNTHESIS
   logic checks_off;

@@ -76,7 +76,6 @@ module tbx_pps_regs
   logic [TOLERANCE_BITS-1:0] tolerance;
   logic [     TIME_BITS-1:0] load_time;
   logic [ APB_DATA_BITS-1:0] capture_high;
-  logic [ APB_DATA_BITS-1:0] counter          [COUNTERS];
   logic [      COUNTERS-1:0] event_bits;
 
   // Decode the access
@@ -85,15 +84,6 @@ module tbx_pps_regs
   assign counter_index = 3'((req.offset - OFFSET_COUNTERS) >> 2);
   assign counter_hit = (req.offset >= OFFSET_COUNTERS)
       && (req.offset < OFFSET_COUNTERS + PAGE_OFFSET_BITS'(4 * COUNTERS));
-
-  always_comb begin
-    counter_value = '0;
-    for (int index = 0; index < COUNTERS; index++) begin
-      if (counter_index == 3'(index)) begin
-        counter_value = counter[index];
-      end
-    end
-  end
 
   // Answer the access
   always_comb begin
@@ -219,7 +209,6 @@ module tbx_pps_regs
   end
 
   // Count events
-  // A clearing write and an event in the same cycle leave the count at one.
   assign event_bits = {
     pps_status.reacquire,
     pps_status.missing,
@@ -228,17 +217,17 @@ module tbx_pps_regs
     pps_status.qualified
   };
 
-  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        counter[index] <= '0;
-      end else if (req.access && write_counter && counter_index == 3'(index)) begin
-        counter[index] <= APB_DATA_BITS'(event_bits[index]);
-      end else if (event_bits[index] && counter[index] != '1) begin
-        counter[index] <= counter[index] + 1'b1;
-      end
-    end
-  end
+  tbx_counters #(
+      .COUNTERS(COUNTERS),
+      .WIDTH   (APB_DATA_BITS)
+  ) u_counters (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (req.access && write_counter),
+      .select(counter_index),
+      .events(event_bits),
+      .value (counter_value)
+  );
 
   // Settings and commands to the sequencer
   always_comb begin

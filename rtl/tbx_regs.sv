@@ -143,8 +143,7 @@ module tbx_regs
   logic         [              2:0] counter_index;
   logic                             counter_hit;
   logic         [             31:0] counter_value;
-  counter_req_t                     counter_req;
-  counter_rsp_t                     counter_rsp;
+  logic         [     COUNTERS-1:0] counter_events;
   logic                             page_region;
   page_req_t                        mon_page_req;
   page_rsp_t                        mon_page_rsp;
@@ -610,22 +609,28 @@ module tbx_regs
       .rsp  (sweep_rsp)
   );
 
-  // Count events
-  assign counter_req.write  = complete && write_counter;
-  assign counter_req.index  = counter_index;
-  assign counter_req.events = events;
+  // Count events in the order of their counter addresses
+  assign counter_events = {
+    events.saturated,
+    events.frame,
+    events.win_abort,
+    events.drop,
+    events.overrange,
+    events.synth_clip,
+    events.csum_clip
+  };
 
   tbx_counters #(
-      .req_t(counter_req_t),
-      .rsp_t(counter_rsp_t)
+      .COUNTERS(COUNTERS),
+      .WIDTH   (APB_DATA_BITS)
   ) u_counters (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (counter_req),
-      .rsp  (counter_rsp)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (complete && write_counter),
+      .select(counter_index),
+      .events(counter_events),
+      .value (counter_value)
   );
-
-  assign counter_value = counter_rsp.value;
 
   // Tone table and staging pass
   assign table_req.complete     = complete;
