@@ -1,13 +1,11 @@
 # Register file
-# Handshake and rejected run at 64 tones. The wait tasks run at 16 tones with the counter bank,
-# the unit pages and the held settings cut. The rejected task is a k-induction proof of depth 4,
-# the others are unbounded PDR proofs. Task wait_tight lowers the wait limit by one and must fail,
-# so it is left out of the default run.
 
 [tasks]
 handshake: default
-wait: cut default
 rejected: default
+# Wait bound at 16 tones, with the outputs that no table access waits for cut
+wait: cut default
+# Wait limit one cycle short, which must fail
 wait_tight: cut
 
 [options]
