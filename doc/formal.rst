@@ -61,7 +61,7 @@ Results
      - a start reaches the sequencer only while it reports ``start_allowed``
      - unbounded (PDR)
 
-The wait bound is proved on a 16-tone register file, and the other register-file proofs run at 64 tones. At 64 tones the PDR proof of the bound needs a frame for nearly every cycle of the wait and took 136 s to over 300 s, which is too close to the limit. The 16-tone build keeps every access path of the table: the same address decode of bank, tone and word, both banks, the clear pass, the staging pass with its full pipeline of 40 cycles, and the sweep that starts and cancels passes. Only the table depth and the tone counter are smaller. The task also cuts the responses of the counter bank, the two unit pages and the held settings, which no table access waits for. A cut signal is free in the proof, so the cut can only add behaviour and cannot hide a failure.
+The wait bound is proved on a 16-tone register file, and the other register-file proofs run at 64 tones. At 64 tones the PDR proof of the bound needs a frame for nearly every cycle of the wait and took from 136 s to more than 300 s, against a limit of 240 s. The 16-tone build keeps every access path of the table: the same address decode of bank, tone and word, both banks, the clear pass, the staging pass with its full pipeline of 40 cycles, and the sweep that starts and cancels passes. Only the table depth and the tone counter are smaller. The task also cuts the read data of the counter bank and the responses of the two unit pages and the held settings, which no table access waits for. A cut signal is free in the proof, so the cut can only add behaviour and cannot hide a failure.
 
 The bound is tight. Task ``wait_tight`` runs the same proof with a limit of 2T - 2 (30 cycles) and is expected to fail. It finds the access that waits behind the clear pass and a staging pass started by a commit during that pass, at step 35, and then reports ``DONE (FAIL, rc=0)``. You run it with ``sby -f dv/formal/tbx_regs.sby wait_tight``. It is left out of ``make formal`` and of the default tasks of the file. At 64 and 1,024 tones the bound is checked in simulation by ``a_table_wait_bound``.
 
