@@ -1,13 +1,11 @@
 # Register file
-# Handshake and rejected run at 64 tones. The wait tasks run at 16 tones with the counter bank,
-# the unit pages and the held settings cut. The rejected task is a k-induction proof of depth 4,
-# the others are unbounded PDR proofs. Task wait_tight lowers the wait limit by one and must fail,
-# so it is left out of the default run.
 
 [tasks]
 handshake: default
-wait: cut default
 rejected: default
+# Wait bound at 16 tones, with the outputs that no table access waits for cut
+wait: cut default
+# Wait limit one cycle short, which must fail
 wait_tight: cut
 
 [options]
@@ -26,7 +24,7 @@ handshake: read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_swe
 wait: read_slang -D SYNTHESIS -D CHECK_WAIT -G TONES=16 tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
 wait_tight: read_slang -D SYNTHESIS -D CHECK_WAIT -G TONES=16 -G WAIT_LIMIT=30 tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
 rejected: read_slang -D SYNTHESIS -D CHECK_REJECTED tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
-cut: cutpoint w:dut.counter_rsp w:dut.mon_page_rsp w:dut.pps_page_rsp w:dut.settings_rsp
+cut: cutpoint w:dut.counter_value w:dut.mon_page_rsp w:dut.pps_page_rsp w:dut.settings_rsp
 prep -top tbx_regs_formal
 
 [files]
