@@ -290,15 +290,6 @@ package tbx_pkg;
     logic saturated;
   } events_t;
 
-  // Event counter access from the register file
-  typedef struct packed {
-    logic       write;
-    logic [2:0] index;
-    events_t    events;
-  } counter_req_t;
-
-  typedef struct packed {logic [31:0] value;} counter_rsp_t;
-
   // APB4 slave
   typedef struct packed {
     logic                     psel;
