@@ -307,7 +307,7 @@ Armed start
 The armed start is taken by the first pulse that qualifies in a cycle t_d after the cycle of the ARM, unless a DISARM or a STOP completes in cycle t_d. From t_d + 1 the engine counts as running, and the start stays armed in ``PPS_STATUS`` until the load, so a later DISARM does nothing. Then:
 
 * The generator presents every generator index whose first cycle is t_d + 2 or earlier in both its cycles, with its markers and descriptor as usual. From cycle t_d + 3 it presents nothing, so the lanes give zero. A landing, a settings landing or a sweep step due at a start that is therefore never presented stays pending.
-* In cycle t_L = t_d + 4 the counter holds C = T0. T0 is a multiple of 16, so t_L is the first cycle of channel sample m0 = T0 / 8, and m0 is even. On the new scale the start pulse began at P0 = T0 - 4(W + 3), the value that C would have had in cycle t_p, and E = P0 + Tp from t_L on. A pulse that begins exactly one period after the start pulse therefore lands on E, whatever W is. ``PPS_CAPTURE`` keeps the start pulse's time on the old scale.
+* In cycle t_L = t_d + 4 the counter holds C = T0. T0 is a multiple of 16, so t_L is the first cycle of channel sample m0 = T0 / 8, and m0 is even. On the new scale the start pulse began at P0 = T0 - 4(W + 3), the value that C would have had in cycle t_p, and E = P0 + Tp from t_L on. A pulse that begins exactly one period after the start pulse therefore lands on E, whatever W is. ``PPS_CAPTURE`` keeps the start pulse's time on the old scale. A pulse decided in cycle t_L - 1 (possible only with W = 1 and a tolerance of about a period) is handled as usual, but the load sets E in cycle t_L, so E = P0 + Tp holds from t_L on.
 * The first window starts at generator index s0 = m0 + 64, with timestamp T0 + 512 and start alone in its sideband, as a start from idle. The epoch increments there. By then every pipeline between the lanes and the demodulators holds the zeros of idle lanes.
 * The PPS start is a window start for every other rule. A change, settings or a sweep step lands at it when its decision index (on the new scale for cycles from t_L on) is s0 or earlier, so a staging pass that completes in channel sample s0 - 4 or earlier lands there.
 * ``CONTROL.START`` and ARM are rejected from t_d + 1 until the marker of the PPS start has left the reference delay, which is from channel sample s0 + D + 3 on, as after any start.

@@ -516,7 +516,7 @@ Requests that meet
    * - STOP while a PPS start is armed
      - the armed start is cancelled; a running engine stops as usual
    * - commit, or settings write, while a PPS start is armed
-     - accepted; the change lands at the first presented start at or after its decision index, which is the PPS start at the latest once staging completes by channel sample s0 - 4
+     - accepted; the change, and a settings write while the engine runs, lands at the first presented start at or after its decision index, which is the PPS start at the latest once staging completes by channel sample s0 - 4. A settings write while the engine is idle applies at once, as it does without an armed start.
    * - counter load during a staging pass
      - the pass goes on; the change lands at the PPS start if the pass completes by channel sample s0 - 4, and at the first boundary after it otherwise
    * - landing due at a start that the load keeps from being presented

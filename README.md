@@ -73,18 +73,17 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 
 ## Known issues
 
-- The 64-tone layout, its equivalence checks and the gate-level run in `doc/implementation.rst` were measured on the design before the monitor statistics, PPS alignment, the sweep sequencer, the settings landing and this round of timing work. They have not been rerun on the current design.
-- The synthesis timing report misses 450 MHz after two rounds of pipelining: by 173.6 ps in the 1,024-tone build (APB address decode into the sweep and staging registers) and by 19.2 ps in the 64-tone build (the channel-sample phase into the synthesis products). `doc/implementation.rst` names the paths and the changes that would remove them.
 - The 1,024-tone build is synthesized and timed but not laid out, so full-size closure rests on the synthesis timing report.
-- After a PPS start the counter holds the load time W + 3 cycles after the pulse, so the next pulse arrives 4(W + 3) counter units before its expected time. Keep the tolerance at or above 4(W + 3), as the reset values do, or every later pulse is counted as outside.
-- At a PPS load that changes the channel-sample phase, the DC estimate takes one update from a channel sample of the wrong length, and the DAC words of the next 48 channel samples are not specified.
+- Layout runs unit by unit. `make pnr-joined` times the routed units joined under the top level with each unit's own parasitics and clock tree, but with no top-level wires and no top-level clock tree, so the skew between units is not balanced and the nets between units have no wire.
+- The equivalence checks of the 64-tone netlists pass with the clock and reset glitch rule off. With it on they end undecided on the reset synchronizer's last flop.
 - The window flags cover every affected sample only when the reference delay is within 8 channel samples of the loop's actual delay.
-- Monitor settings written while frames flow are checked bit for bit only by the monitor's unit testbench. The top-level model cannot tell which frame such a write reaches, so the top-level cases write them between frames.
+- Two chips fed the same PPS, program and ADC samples drive the same DAC words from the load cycle on, but send the same frames only when their DC estimates agree at the load (DC removal disabled, or frozen at the same value), because each estimate carries its chip's history from before the load.
+- When DC removal is disabled by a write that applies exactly at the channel sample whose update a load skips, `DC_RE` and `DC_IM` keep the old estimate through channel sample m0 and read zero from m0 + 1. No case covers it.
+- A csum clip cannot occur at 64 tones, because the 4 tones of a channel cannot reach 16 bits, so csum clip counts, around a load too, are checked only by the synthesis unit testbench and the model's tests.
+- `monitor-switch` places every monitor settings write at its frame from the testbench's view of the record stream into the monitor, an internal signal of `tbx_top`. It does not check `GLITCHES` after such a write, and it runs only from reset on the RTL.
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
-- The monitor statistics, PPS alignment, the sweep and the settings landing have had no separate review by engineers outside their design. Their review cases are in `doc/design_review.rst`.
-- Four assertions that check the monitor's pipelined arithmetic against the formulas written whole fire in the coverage build's simulator, although every record there matches the model, so that build leaves them out. The difference between the two simulators has not been found. The test targets run them.
-- The register file `tbx_regs` still holds about 610 lines of logic after the tone table and the counters moved out, a little over the team's guide of 600.
-- The register file's wait proof takes 136 s to 225 s of its 240 s limit, depending on the machine's load, so a small change to the register file can push it over.
-- The equivalence proofs of surviving mutants are run by hand (`scripts/prove_mutant.py`), not by CI.
-- Code repeated where one piece could serve: the split adder-tree helpers of `tbx_anly` and `tbx_synth` (same shape, other widths), the saturating event counters of `tbx_regs`, `tbx_pps_regs` and `tbx_mon_regs`, the counter-load detectors of the unit assertions, the settle counter of `tbx_csum` and `tbx_synth`, the clamp function of `tbx_adcfe` and `tbx_anly`, and the macro simulation models.
-- Layout runs unit by unit, so timing across unit borders rests on the port budgets of the constraint file. The equivalence checks of the 64-tone netlists pass with the clock and reset glitch rule off.
+- The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
+- Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they take about 80 s and 110 s.
+- The register file `tbx_regs` holds about 636 lines of logic after the APB access was registered, over the team's guide of 600.
+- `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about 30 minutes and is not part of CI.
+- Code repeated where one piece could serve: the counter-load detectors in the assertions of `tbx_adcfe` and `tbx_tone_lane`, the clamp function of `tbx_adcfe` and `tbx_anly`, and the macro simulation models.
