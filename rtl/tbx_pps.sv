@@ -256,7 +256,7 @@ module tbx_pps
   assign runt = cfg.enable && tracking && !pps_q;
   assign claim = pps_q && (rise || tracking) && window_at_rise;
   assign miss = cfg.enable && locked && below && !claim;
-  assign miss_last = (cfg.miss_limit != '0) && (misses + 1'b1 == cfg.miss_limit);
+  assign miss_last = (cfg.miss_limit != '0) && (misses >= cfg.miss_limit - 1'b1);
 
   // Repeat the rise and accept terms for the wide registers
   // The copies carry the load of the count capture and the distance so that the accept output

@@ -124,7 +124,7 @@ module tbx_pps_formal
   assign model_runt = enable && measuring && !p;
   assign claim = p && (rise || measuring) && window;
   assign model_miss = enable && locked && (gap < -window_half) && !claim;
-  assign model_last = (miss_limit != '0) && (misses + 1'b1 == miss_limit);
+  assign model_last = (miss_limit != '0) && (9'(misses) + 9'd1 >= 9'(miss_limit));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,6 +197,7 @@ module tbx_pps_formal
           && status.reacquire == was_reacquire);
       p_state : assert (status.locked == locked && status.capture == captured);
       c_after_miss : cover (missed_once && accept && !load);
+      c_limit_passed : cover (model_miss && misses >= miss_limit && miss_limit != '0);
     end
   end
 

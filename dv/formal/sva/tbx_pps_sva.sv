@@ -55,7 +55,7 @@ module tbx_pps_sva
   assign model_runt = cfg.enable && measuring && !p;
   assign claim = p && (rise || measuring) && window;
   assign model_miss = cfg.enable && locked && (gap < -tolerance) && !claim;
-  assign model_last = (cfg.miss_limit != '0) && (misses + 1'b1 == cfg.miss_limit);
+  assign model_last = (cfg.miss_limit != '0) && (9'(misses) + 9'd1 >= 9'(cfg.miss_limit));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
