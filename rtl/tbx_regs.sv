@@ -698,6 +698,18 @@ module tbx_regs
       .pps_status(pps_status)
   );
 
+  // Hand pending settings to the sequencer
+  // Raise ready in the cycle of the held write, one cycle ahead of pending, so the plan sees the
+  // write in its own channel sample. Drop it in the landing cycle, so that a write in the next
+  // cycle rises again instead of being taken for the settings that just landed.
+  logic settings_write;
+  logic settings_ready;
+
+  assign settings_write = settings_req.write_headroom || settings_req.write_control
+      || settings_req.write_gain || settings_req.write_phase;
+  assign settings_ready = !time_rsp.settings_landed
+      && (settings_rsp.pending || (settings_write && time_rsp.state != SEQ_IDLE));
+
   // Outputs to the other units
   assign time_req.start        = complete && write_start;
   assign time_req.stop         = complete && write_stop;
@@ -705,7 +717,7 @@ module tbx_regs
   assign time_req.change_new_n = pending_new_n;
   assign time_req.n_pending    = n_pending;
   assign time_req.sweep_pending = sweep_owned ? sweep_rsp.index : '0;
-  assign time_req.settings_ready = settings_rsp.pending;
+  assign time_req.settings_ready = settings_ready;
   assign time_req.delay        = delay;
 
   assign stage_wr              = table_rsp.stage_wr;
@@ -786,6 +798,11 @@ module tbx_regs
   assert property (@(posedge clk) disable iff (checks_off)
       (time_rsp.landed || time_rsp.settings_landed) |-> time_rsp.win_start)
   else $error("tbx_regs: landing pulse away from a window start");
+
+  a_settings_ready_ahead :
+  assert property (@(posedge clk) disable iff (checks_off)
+      1'b1 |=> settings_rsp.pending == $past(settings_ready))
+  else $error("tbx_regs: settings ready differs from the next cycle's pending settings");
 
   a_pending_n_legal :
   assert property (@(posedge clk) disable iff (checks_off)
