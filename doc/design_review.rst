@@ -112,7 +112,7 @@ Second reading
 Review of the additions
 -----------------------
 
-The monitor statistics, PPS alignment, the sweep sequencer and the landing of settings changed the architecture. No separate review of them by engineers outside their design has been held yet. The cases below were found while they were designed, by their tests and by a code reading of the PPS, front-end and monitor additions.
+The monitor statistics, PPS alignment, the sweep sequencer and the landing of settings changed the architecture. No separate review of them by engineers outside their design has been held yet. The cases below were found while they were designed and by their tests. Rows F1 and F2 come from an independent reading of ``tbx_qmon``, ``tbx_pps``, ``tbx_time``, ``tbx_sweep``, ``tbx_settings`` and the register pages against the datapath and interface chapters by an engineer who did not design them. The reading found no deadlock, lost or duplicated record, wrapping counter or missing reset in those files.
 
 .. list-table::
    :header-rows: 1
@@ -163,3 +163,18 @@ The monitor statistics, PPS alignment, the sweep sequencer and the landing of se
      - medium
      - The assertions skip a load by the time base's load flag, which the unit testbenches drive. An inverted output check that passed ``unit-anly`` before now fails it.
      - ``unit-anly``, ``unit-synth``
+   * - F1
+     - A settings write that completes in the second cycle of channel sample m, four channel samples before a window boundary, landed one window late, because the register file passed the pending flag to the sequencer a cycle after the write and the sequencer gathers requests per channel sample.
+     - medium
+     - The register file passes the pending flag as it will be in the next cycle, so the write is gathered in its own channel sample, and it drops in the landing cycle, so a write right after a landing makes settings pending again. Assertions check both.
+     - ``case-settings_second_cycle_lead``, ``case-settings_after_landing``, ``make formal-sva``
+   * - F2
+     - A miss limit lowered below the current count of consecutive misses never ended the lock, because the count after the miss was compared for equality with the limit.
+     - medium
+     - The qualifier re-acquires when the count after a miss is at or above the limit. The proof's reference and the simulation checker had copied the equality and now follow the datapath chapter.
+     - ``case-pps_limit_lowered``, ``make formal`` (PPS qualifier)
+   * - F3
+     - A pulse decided in the cycle before a counter load, possible only at W = 1 with a tolerance of about a period, was covered by two rules that set E differently.
+     - low
+     - The datapath chapter states that the load sets E in cycle t_L, which is what the design does.
+     - Not covered by a case
