@@ -98,13 +98,14 @@ GATE_NETLIST ?= $(PNR_NETLIST)
 GATE_RUN ?= synth
 GATE_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 
-# The testbench sets CFG on tbx_top, so the netlist's top takes a parameter that it ignores
+# The testbench sets CFG on tbx_top, so the netlist's top takes a parameter that it ignores.
+# The netlist has no internal record stream, so the testbench's probe of it is left out.
 gate-sim: $(GATE_NETLIST)
 	@mkdir -p $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)
 	@echo "gate-sim: $(GATE_CASE) on $(GATE_NETLIST)"
 	sed 's/^module tbx_top(/module tbx_top #(parameter CFG = 0) (/' $(GATE_NETLIST) > $(GATE_DIR)/$(GATE_RUN)/tbx_top.v
 	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(GATE_CASE).json --out $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)
-	$(SIM) --threads $(FLOW_THREADS) --seed $(SEED) -nospecify +define+TBX_SMALL \
+	$(SIM) --threads $(FLOW_THREADS) --seed $(SEED) -nospecify +define+TBX_SMALL +define+TB_NO_RECORD_PROBE \
 	  rtl/tbx_pkg.sv rtl/tbx_proto_pkg.sv $(GATE_DIR)/$(GATE_RUN)/tbx_top.v $(GATE_CELLS) \
 	  -f $(MACROS_F) -f $(TB_F) dv/gate/tb_known_outputs.sv \
 	  --top tb_top +case=$(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE) 2>&1 | tee $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)/sim.log; \
