@@ -37,7 +37,7 @@ The routed netlist of the whole block is the top module of the synthesized netli
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-The figures below were taken on a machine of 8 cores shared with other jobs, with ``FLOW_THREADS=4`` unless noted. Plan a full rerun at about an hour and a half.
+The figures below were taken on commit ``a0be833`` on a machine of 8 cores shared with other jobs, with ``FLOW_THREADS=4``. The two builds were synthesized at the same time, and ``make equivalence-synth`` ran beside the layout of the units. Plan a full rerun at about an hour.
 
 .. list-table::
    :header-rows: 1
@@ -47,38 +47,38 @@ The figures below were taken on a machine of 8 cores shared with other jobs, wit
      - Peak memory
    * - ``make synth-small``
      - 1.2 min
-     - 2.5 GB
-   * - ``make synth-product``, 2 threads
-     - 6.5 min
-     - 4.8 GB
+     - 2.3 GB
+   * - ``make synth-product``
+     - 11.5 min
+     - 5.7 GB
    * - ``make pnr``, two units at a time
-     - 18 to 25 min
+     - 16.4 min
      - 1.6 GB for each unit
    * - ``make pnr-tbx_anly``, the longest unit
-     - 5.6 to 8.7 min
+     - 6.5 min
      - 1.5 GB
    * - ``make pnr-joined``
-     - 1 min
-     - 2.8 GB
-   * - ``make equivalence-synth``, 2 threads
-     - 20 min
-     - 9.7 GB
-   * - ``make equivalence-routed``, 4 threads
-     - 6 min
-     - 11 GB
-   * - ``make gate-sim``, 2 threads
-     - 0.8 to 2.4 min
+     - 0.6 min
+     - 2.9 GB
+   * - ``make equivalence-synth``
+     - 8.5 min
+     - 10.6 GB
+   * - ``make equivalence-routed``
+     - 7.5 min
+     - 10.8 GB
+   * - ``make gate-sim``, ``make gate-sim-routed``
+     - 1.0 and 0.5 min
      - 1.0 GB
 
 Layout unit by unit
 -------------------
 
-The 64-tone netlist has 375,579 cells, which is far past the 40,000 cells up to which a block is laid out whole. Every unit of ``tbx_top`` is therefore laid out on its own from one configuration and one constraint file. The constraints budget each unit's ports as they do the block's, with 600 ps maximum and 50 ps minimum delays on every data port. ``tbx_qmon``, ``tbx_regs``, ``tbx_tone``, ``tbx_demod``, ``tbx_anly`` and ``tbx_synth`` are larger than 40,000 cells, and they were routed whole.
+The 64-tone netlist has 373,838 cells (``make synth-small`` on ``a0be833``), which is far past the 40,000 cells up to which a block is laid out whole. Every unit of ``tbx_top`` is therefore laid out on its own from one configuration and one constraint file. The constraints budget each unit's ports as they do the block's, with 600 ps maximum and 50 ps minimum delays on every data port. ``tbx_qmon``, ``tbx_tone``, ``tbx_demod``, ``tbx_anly`` and ``tbx_synth`` are larger than 40,000 cells after layout (``make pnr`` on ``a0be833``), and they were routed whole.
 
 Note the following settings of ``syn/config.mk`` and ``syn/constraints.sdc``:
 
 * Cores are sized at 45 % utilization, but for ``tbx_reset_sync``, which gets a fixed 20 um die because a smaller one cannot hold the power straps.
-* ``syn/repair_hold.tcl`` repairs hold after clock tree synthesis with no limit on the share of buffers. The 50 ps minimum input delay and the 50 ps clock uncertainty, which also applies to hold, need more hold buffers than the default share allows. Repair buffers, most of them for hold, account for 163,682 of the 569,524 cells of the routed units.
+* ``syn/repair_hold.tcl`` repairs hold after clock tree synthesis with no limit on the share of buffers. The 50 ps minimum input delay and the 50 ps clock uncertainty, which also applies to hold, need more hold buffers than the default share allows. Buffers inserted by repair account for 172,377 of the 568,567 cells of the routed units, and 151,414 of them are hold buffers (counted by instance name in the ``6_final.v`` of each unit on ``a0be833``).
 * In every unit but ``tbx_reset_sync``, ``rst_n`` is the synchronizer's output, launched by the clock. It is therefore constrained like a data input, so that each unit times and repairs the recovery and removal of its clears. Only in ``tbx_top`` and ``tbx_reset_sync`` is ``rst_n`` the chip reset and a false path.
 * ``syn/report_corners.tcl`` writes the worst setup and hold paths of each corner and counts the routed signal nets.
 
@@ -99,9 +99,9 @@ Joined timing
    * - ``all_setup_<corner>.rpt``, ``all_hold_<corner>.rpt``
      - every path, inside the units too
 
-Paths between units are thus timed with the real clock arrival in both units and the extracted wires on both sides, rather than against the port budgets. The joined view has two limits. No top-level layout exists, so a net between two units has no wire between their pins, and the timer does not join the receiving unit's wire to the driver (1,060 drivers of such nets are annotated only in part). The clock reaches every unit's tree from the ``clk`` port at once, with no top-level tree and no wire to the unit's clock pin.
+Paths between units are thus timed with the real clock arrival in both units and the extracted wires on both sides, rather than against the port budgets. The joined view has two limits. No top-level layout exists, so a net between two units has no wire between their pins, and the timer does not join the receiving unit's wire to the driver (1,062 drivers of such nets are annotated only in part in ``make pnr-joined`` on ``a0be833``). The clock reaches every unit's tree from the ``clk`` port at once, with no top-level tree and no wire to the unit's clock pin.
 
-The first joined run found that the removal of the clears had been timed nowhere. With ``rst_n`` a false path in every unit, the reset release from ``u_reset_sync``, whose own clock tree is 17 ps long, reached the clears of ``tbx_tone`` and ``tbx_anly``, whose trees are up to 240 ps long, too soon after their clock edge. The removal checks failed by up to 85.9 ps at WC and 83.5 ps at BC. The synchronized reset is now constrained in the units as described above.
+The synchronized reset is constrained in the units because the removal of the clears is otherwise timed nowhere. In ``make pnr-joined`` on commit ``700693d``, with ``rst_n`` a false path in every unit, the reset release from ``u_reset_sync``, whose own clock tree is 17 ps long, reached the clears of ``tbx_tone`` and ``tbx_anly``, whose trees are up to 240 ps long, too soon after their clock edge. The removal checks failed by up to 85.9 ps at WC and 83.5 ps at BC.
 
 Equivalence settings
 --------------------
@@ -116,7 +116,7 @@ Equivalence settings
      - Reason
    * - Register matching
      - Free, with each power-up of the netlist acting as one of the RTL
-     - Synthesis turns 1,645 register bits that hold constants into constants, so the registers cannot be paired one to one.
+     - Synthesis turns 1,645 register bits that hold constants into constants (``make synth-small`` on ``a0be833``), so the registers cannot be paired one to one.
    * - Unknown values of the reference
      - May take any value
      - The reference holds x in a memory read and in a constant (``in/ref.findings``), which synthesis may resolve to any value.
@@ -133,14 +133,14 @@ Equivalence settings
      - 3,600 s
      - A check that runs out of time fails.
 
-The glitch rule was tried twice more on the current synthesized netlist, once with the synchronizer's registers required to stay in the netlist and once with clears allowed only from one input or a synchronizer. Both checks ended without an answer for the same flop, after 27 and 12 minutes, so the rule stays off.
+The glitch rule was tried twice more on the synthesized netlist of commit ``700693d``, once with the synchronizer's registers required to stay in the netlist and once with clears allowed only from one input or a synchronizer. Both checks ended without an answer for the same flop, after 27 and 12 minutes, so the rule stays off.
 
 Results
 -------
 
-Every figure below was measured on commit ``700693d`` of the design with the flow of this chapter, unless a row says otherwise.
+Every figure below was measured on commit ``a0be833``, which holds the current design and the flow of this chapter.
 
-Synthesis, measured by ``make synth`` at the slow corner. The slack of the timing report is taken with ideal clocks and wires estimated by fan-out before any repair. The synthesis log also gives the slack by its own estimate of the layout (wires, clock tree and port buffers).
+Synthesis, measured by ``make synth-product`` and ``make synth-small`` at the slow corner. The slack of the timing report is taken with ideal clocks and wires estimated by fan-out before any repair. The synthesis log also gives the slack by its own estimate of the layout (wires, clock tree and port buffers).
 
 .. list-table::
    :header-rows: 1
@@ -151,25 +151,25 @@ Synthesis, measured by ``make synth`` at the slow corner. The slack of the timin
      - Area (um²)
      - Setup slack, report
      - Setup slack, layout estimate
-     - Measured on
+     - Measured by
    * - 1,024 tones
-     - 1,762,480
-     - 427,038
-     - 333,349.2
-     - −173.6 ps
-     - +22 ps
-     - ``700693d``, ``make synth-product``
+     - 1,753,612
+     - 427,124
+     - 333,215.8
+     - +81.2 ps
+     - +28 ps
+     - ``make synth-product`` on ``a0be833``
    * - 64 tones
-     - 375,579
-     - 95,024
-     - 62,316.6
-     - +22.1 ps
-     - +126 ps
-     - ``700693d``, ``make synth-small``
+     - 373,838
+     - 95,079
+     - 61,891.8
+     - +11.3 ps
+     - +41 ps
+     - ``make synth-small`` on ``a0be833``
 
-The target is no negative slack in the timing report at 450 MHz. The 64-tone build meets it, with the worst path from ``paddr[11]`` to ``u_regs/u_settings.fe_slot[0][16]``. The 1,024-tone build misses it by 173.6 ps from ``paddr[1]`` to ``u_regs.u_table.u_stage.step[10]`` and by 125.5 ps from ``paddr[1]`` to ``u_regs.u_sweep.offset[8]``. These paths start at an APB input, which the constraints give a 600 ps input delay, and run through the address decode of the register file, whose nets drive many loads before any buffering, into the registers that a commit or a sweep GO loads.
+The target is no negative slack in the timing report at 450 MHz, and both builds meet it. The worst path of the 1,024-tone build runs from ``u_adcfe.first_q[1]`` into the products of the synthesis bank (``u_synth.g_lane[1].u_tree_re.product[8][21]``). The worst path of the 64-tone build runs from ``u_regs/pready_q`` to ``prdata[26]``, an output that the constraints give a 600 ps output delay.
 
-Layout of the 64-tone units, measured by ``make pnr``. Cells are the standard cells after layout, with tap and tie cells but without fill cells. Slacks are in picoseconds after detailed routing, with parasitics extracted from the routed wires, and include the recovery and removal checks of the clears.
+Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` on ``a0be833``. Cells are the standard cells after layout, with tap and tie cells but without fill cells. Slacks are in picoseconds after detailed routing, with parasitics extracted from the routed wires, and include the recovery and removal checks of the clears.
 
 .. list-table::
    :header-rows: 1
@@ -193,23 +193,23 @@ Layout of the 64-tone units, measured by ``make pnr``. Cells are the standard ce
      - 1,504.9
      - 11.4
    * - ``tbx_qmon``
-     - 41,342
+     - 40,884
      - 10
-     - 41,564 of 41,564
+     - 41,347 of 41,347
      - 0
-     - 437.5
-     - 51.6
-     - 1,059.2
-     - 3.2
+     - 417.4
+     - 63.0
+     - 1,067.8
+     - 4.1
    * - ``tbx_time``
-     - 7,737
+     - 7,785
      - 0
-     - 7,662 of 7,662
+     - 7,712 of 7,712
      - 0
-     - 328.0
-     - 57.7
-     - 985.6
-     - 6.7
+     - 330.5
+     - 60.2
+     - 992.4
+     - 6.8
    * - ``tbx_csum``
      - 17,958
      - 0
@@ -220,23 +220,23 @@ Layout of the 64-tone units, measured by ``make pnr``. Cells are the standard ce
      - 1,192.9
      - 3.5
    * - ``tbx_adcfe``
-     - 19,641
+     - 19,597
      - 0
-     - 21,062 of 21,062
+     - 21,018 of 21,018
      - 0
      - 409.1
-     - 57.8
-     - 1,311.5
-     - 4.0
+     - 64.1
+     - 1,319.4
+     - 4.2
    * - ``tbx_regs``
-     - 40,655
+     - 39,824
      - 0
-     - 39,915 of 39,915
+     - 39,109 of 39,109
      - 0
-     - 35.5
-     - 71.9
-     - 524.2
-     - 3.5
+     - 80.4
+     - 69.5
+     - 549.8
+     - 5.8
    * - ``tbx_pkt``
      - 34,407
      - 0
@@ -247,45 +247,45 @@ Layout of the 64-tone units, measured by ``make pnr``. Cells are the standard ce
      - 850.1
      - 4.4
    * - ``tbx_tone``
-     - 70,673
+     - 71,835
      - 2
-     - 71,311 of 71,311
+     - 71,475 of 71,475
      - 0
-     - 846.4
-     - 64.9
-     - 1,226.2
-     - 5.3
+     - 791.2
+     - 69.1
+     - 1,227.6
+     - 4.5
    * - ``tbx_demod``
-     - 89,544
+     - 95,369
      - 6
-     - 92,099 of 92,099
+     - 98,133 of 98,133
      - 0
-     - 70.5
-     - 60.4
-     - 898.1
-     - 3.7
+     - 124.4
+     - 60.0
+     - 897.6
+     - 4.0
    * - ``tbx_anly``
-     - 118,465
+     - 117,709
      - 0
-     - 135,292 of 135,292
+     - 134,860 of 134,860
      - 0
-     - 15.8
-     - 47.0
-     - 848.3
-     - 1.6
+     - 10.3
+     - 48.7
+     - 844.4
+     - 1.2
    * - ``tbx_synth``
-     - 128,974
+     - 123,071
      - 0
-     - 144,800 of 144,800
+     - 136,907 of 136,907
      - 0
-     - 62.5
-     - 61.2
-     - 856.1
-     - 3.5
+     - 407.2
+     - 57.5
+     - 721.0
+     - 1.9
 
-Every unit meets setup and hold at both corners. The worst setup paths of ``tbx_regs`` (``apb_req`` to ``apb_rsp``, through the unit) and ``tbx_synth`` (from ``tick``) start at a port, so they are set by the 600 ps port budgets rather than by the logic inside the unit.
+Every unit is fully routed with no router DRC violation, and every unit meets setup and hold at both corners. The worst setup paths of ``tbx_anly`` (10.3 ps, from ``in[23]``), ``tbx_regs`` (``time_rsp`` to ``apb_rsp``) and ``tbx_demod`` (from ``refs``) start at a port, so they are set by the 600 ps port budgets rather than by the logic inside the unit. The joined timing below gives the real paths through those ports far more slack.
 
-Joined timing, measured by ``make pnr-joined`` on the layouts above. Slacks are in picoseconds.
+Joined timing, measured by ``make pnr-joined`` on ``a0be833``, on the layouts above. Slacks are in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -296,26 +296,26 @@ Joined timing, measured by ``make pnr-joined`` on the layouts above. Slacks are 
      - Setup BC
      - Hold BC
    * - Across a unit border
-     - 35.8
-     - 87.2
-     - 525.1
-     - 30.0
+     - 312.0
+     - 80.1
+     - 959.0
+     - 27.1
    * - Between two units' registers
-     - 229.2
-     - 259.0
-     - 1,242.4
-     - 83.7
+     - 312.0
+     - 279.2
+     - 1,286.5
+     - 93.4
    * - All paths
-     - 35.8
-     - 46.7
-     - 525.1
-     - −4.7
+     - 268.0
+     - 43.8
+     - 959.0
+     - −6.3
 
-Every path across a unit border meets setup and hold at both corners. The worst of them run from the APB inputs through ``tbx_regs`` to ``prdata`` (setup) and from ``pps`` into ``u_time`` (hold at BC). Between units, the worst setup path runs from the channel-sample phase ``u_time/cs_first`` into the products of ``u_synth``, and the worst hold path is the removal of a clear in ``u_time`` after the reset release.
+Every path across a unit border meets setup and hold at both corners. The worst setup path across a border runs from ``u_adcfe/first_q[10]`` into ``u_anly/late_second_im_q[3][21]`` at WC, and from ``u_regs/address[1]`` to ``prdata[11]`` at BC. The worst hold path across a border runs from ``adc_data[39]`` into ``u_adcfe/adc_q[39]`` at both corners. Between units, the worst hold path at BC is the removal of a clear in ``u_adcfe`` after the reset release from ``u_reset_sync``.
 
-The target is missed inside ``u_synth`` at BC, by 4.7 ps from ``u_fft16.odd_sum2_re[0][19]`` to ``u_fft16.out_re[173]``, a path that the unit's own timing meets by 12.3 ps. Note that the joined run takes a full adder on this path to see two of its inputs switch together, which lowers its delay from the carry input by 16.3 ps, and the unit's own run does not. With that reduction turned off, the joined run gives the unit's 12.3 ps. The cause of the difference has not been found, so ``make pnr-joined`` fails on this tree.
+The target is missed inside ``u_synth`` at BC, by 6.3 ps (−6.27 ps) from ``u_fft16.b_re[2][3][18]`` to ``u_fft16.even_diff2_re[3][19]``, so ``make pnr-joined`` fails on this tree. It is the only path with negative slack in the joined run. The unit's own timing of the same path gives +15.6 ps. The path passes one full adder (``_171191_``, input A to SN), whose carry input is driven from the same register through a second adder. The joined run takes these two inputs to switch together and lowers the adder's delay by 21.7 ps, so the path gains −2.9 ps from the register output to the adder output, where the unit's own run gives 18.8 ps. When the joined run times every input on its own, the path gives the unit's +15.6 ps and the worst hold slack of all paths at BC is +1.2 ps (inside ``u_anly``). The cause of the difference between the two runs has not been found, and no setting was changed for it. The earlier tree showed the same effect on another adder of ``u_fft16`` (−4.7 ps).
 
-Equivalence, measured by ``make equivalence``:
+Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-routed`` on ``a0be833``:
 
 .. list-table::
    :header-rows: 1
@@ -325,12 +325,12 @@ Equivalence, measured by ``make equivalence``:
      - Wall time
    * - Synthesized, 64 tones
      - Equivalent (exit 0), 18 macros compared at their pins
-     - 20 min, 2 threads
+     - 8.5 min
    * - Routed, 64 tones
      - Equivalent (exit 0), 18 macros compared at their pins
-     - 6 min, 4 threads
+     - 7.5 min
 
-Gate-level run, measured by ``make gate-sim`` and ``make gate-sim-routed``:
+Gate-level run, measured by ``make gate-sim`` and ``make gate-sim-routed`` on ``a0be833``:
 
 .. list-table::
    :header-rows: 1
@@ -338,22 +338,25 @@ Gate-level run, measured by ``make gate-sim`` and ``make gate-sim-routed``:
    * - Netlist
      - Case
      - Result
+     - DAC words that differ from the model
      - Cycles with an unknown control output
    * - Synthesized, 64 tones
      - ``loopback_basic``
      - Pass, 11 frames matched the model
+     - 0 of 26,000
      - 0 of 26,015
    * - Routed, 64 tones
      - ``loopback_basic``
      - Pass, 11 frames matched the model
+     - 0 of 26,000
      - 0 of 26,015
 
-The control outputs checked are ``pready``, ``pslverr`` and ``axis_tvalid`` on every cycle after the internal reset is released, ``prdata`` while ``pready`` is asserted, and ``axis_tlast`` and ``axis_tkeep`` while ``axis_tvalid`` is asserted (``dv/gate/tb_known_outputs.sv``).
+The testbench compares ``dac_data`` with the model on every cycle. It also probes an internal record stream that a netlist does not have, so the gate-level runs compile it with ``TB_NO_RECORD_PROBE`` defined, and the monitor records are not logged. The control outputs checked are ``pready``, ``pslverr`` and ``axis_tvalid`` on every cycle after the internal reset is released, ``prdata`` while ``pready`` is asserted, and ``axis_tlast`` and ``axis_tkeep`` while ``axis_tvalid`` is asserted (``dv/gate/tb_known_outputs.sv``).
 
 Caveats
 -------
 
-* The joined timing has no top-level wires and no top-level clock tree. The skew between the units' trees (up to 223 ps at WC) is timed as it is, with nothing to balance it.
+* The joined timing has no top-level wires and no top-level clock tree. The skew between the units' trees (up to 207 ps at WC in ``make pnr-joined`` on ``a0be833``) is timed as it is, with nothing to balance it.
 * The reference of the RTL holds x in a memory read and in a constant. The equivalence check takes such an x as a value that can be anything, as synthesis does.
 * Glitches on the clears are not checked by the equivalence runs, because the control rule is off.
 
@@ -362,4 +365,6 @@ Not run
 
 * Layout of the 64-tone block as one design, and any layout of the 1,024-tone build.
 * Equivalence and gate-level runs of the 1,024-tone build.
+* Gate-level runs of any case but ``loopback_basic``, and any gate-level run with timing.
+* The glitch rule of the equivalence check on this tree. It was last tried on ``700693d``.
 * The GDS merge and DRC of the layout outside the router. The flow stops at the final report.
