@@ -313,7 +313,9 @@ Joined timing, measured by ``make pnr-joined`` on ``a0be833``, on the layouts ab
 
 Every path across a unit border meets setup and hold at both corners. The worst setup path across a border runs from ``u_adcfe/first_q[10]`` into ``u_anly/late_second_im_q[3][21]`` at WC, and from ``u_regs/address[1]`` to ``prdata[11]`` at BC. The worst hold path across a border runs from ``adc_data[39]`` into ``u_adcfe/adc_q[39]`` at both corners. Between units, the worst hold path at BC is the removal of a clear in ``u_adcfe`` after the reset release from ``u_reset_sync``.
 
-The target is missed inside ``u_synth`` at BC, by 6.3 ps (−6.27 ps) from ``u_fft16.b_re[2][3][18]`` to ``u_fft16.even_diff2_re[3][19]``, so ``make pnr-joined`` fails on this tree. It is the only path with negative slack in the joined run. The unit's own timing of the same path gives +15.6 ps. The path passes one full adder (``_171191_``, input A to SN), whose carry input is driven from the same register through a second adder. The joined run takes these two inputs to switch together and lowers the adder's delay by 21.7 ps, so the path gains −2.9 ps from the register output to the adder output, where the unit's own run gives 18.8 ps. When the joined run times every input on its own, the path gives the unit's +15.6 ps and the worst hold slack of all paths at BC is +1.2 ps (inside ``u_anly``). The cause of the difference between the two runs has not been found, and no setting was changed for it. The earlier tree showed the same effect on another adder of ``u_fft16`` (−4.7 ps).
+The target is missed inside ``u_synth`` at BC, by 6.3 ps (−6.27 ps) from ``u_fft16.b_re[2][3][18]`` to ``u_fft16.even_diff2_re[3][19]``, so ``make pnr-joined`` fails on this tree. It is the only path with negative slack in the joined run. The path passes one full adder (``_171191_``, input A to SN), whose carry input is driven from the same register through a second adder. The joined run takes these two inputs to switch together and lowers the adder's delay by 21.7 ps, so the path gains −2.9 ps from the register output to the adder output.
+
+The path was also timed by hand on the same tree, with the libraries, netlists and parasitics of ``make pnr`` and ``make pnr-joined`` (excerpts in ``tools/logs/pnr.txt``). Timed in ``tbx_synth`` alone, the same arc takes 18.8 ps and the path meets hold by 15.6 ps. Both runs see the same nets, parasitics and arrivals at the adder, where the carry input switches 21.4 ps after input A. When the joined run times every input of a gate on its own, the path gives the unit's +15.6 ps and the worst hold slack of all paths at BC is +1.2 ps (inside ``u_anly``). The cause of the difference between the two runs has not been found, and no setting was changed for it. The joined run on ``700693d`` showed the same effect on another adder of ``u_fft16`` (−4.7 ps).
 
 Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-routed`` on ``a0be833``:
 
