@@ -35,5 +35,12 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 export TNS_END_PERCENT = 100
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 
+# Repair hold in tbx_synth to 30 ps rather than 0, because the joined timing takes the
+# inputs of some adders in u_fft16 as switching together and lowers their hold delay by
+# up to 21.7 ps at BC, more than these paths keep when the unit is timed alone
+ifeq ($(DESIGN_NAME),tbx_synth)
+export HOLD_SLACK_MARGIN = 30
+endif
+
 # Slack per corner and routed nets
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))report_corners.tcl
