@@ -37,7 +37,7 @@ The routed netlist of the whole block is the top module of the synthesized netli
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-The figures below were taken on commit ``a0be833`` on a machine of 8 cores shared with other jobs, with ``FLOW_THREADS=4``. The two builds were synthesized at the same time, and ``make equivalence-synth`` ran beside the layout of the units. Plan a full rerun at about an hour.
+The figures below were taken on commit ``6c99c09`` on a machine of 8 cores shared with other jobs, with ``FLOW_THREADS=4``. The two builds were synthesized at the same time. The layout of the units started as soon as the 64-tone netlist was written, so ``make synth-product`` and then ``make equivalence-synth`` ran beside it, and the gate-level runs ran beside ``make equivalence-routed``. The whole rerun took 24 minutes. Plan about 40 minutes on a busier machine.
 
 .. list-table::
    :header-rows: 1
@@ -47,38 +47,39 @@ The figures below were taken on commit ``a0be833`` on a machine of 8 cores share
      - Peak memory
    * - ``make synth-small``
      - 1.2 min
-     - 2.3 GB
+     - 2.5 GB
    * - ``make synth-product``
-     - 11.5 min
-     - 5.7 GB
+     - 10.2 min
+     - 5.8 GB
    * - ``make pnr``, two units at a time
-     - 16.4 min
+     - 14.2 min
      - 1.6 GB for each unit
-   * - ``make pnr-tbx_anly``, the longest unit
-     - 6.5 min
-     - 1.5 GB
+   * - ``make pnr-tbx_synth``, the longest unit
+     - 5.0 min
+     - 1.6 GB
    * - ``make pnr-joined``
-     - 0.6 min
+     - 0.3 min
      - 2.9 GB
    * - ``make equivalence-synth``
-     - 8.5 min
-     - 10.6 GB
+     - 6.8 min
+     - 10.5 GB
    * - ``make equivalence-routed``
-     - 7.5 min
-     - 10.8 GB
+     - 5.9 min
+     - 10.5 GB
    * - ``make gate-sim``, ``make gate-sim-routed``
-     - 1.0 and 0.5 min
-     - 1.0 GB
+     - 0.6 and 0.4 min
+     - 0.9 and 1.0 GB
 
 Layout unit by unit
 -------------------
 
-The 64-tone netlist has 373,838 cells (``make synth-small`` on ``a0be833``), which is far past the 40,000 cells up to which a block is laid out whole. Every unit of ``tbx_top`` is therefore laid out on its own from one configuration and one constraint file. The constraints budget each unit's ports as they do the block's, with 600 ps maximum and 50 ps minimum delays on every data port. ``tbx_qmon``, ``tbx_tone``, ``tbx_demod``, ``tbx_anly`` and ``tbx_synth`` are larger than 40,000 cells after layout (``make pnr`` on ``a0be833``), and they were routed whole.
+The 64-tone netlist has 373,703 cells (``make synth-small`` on ``6c99c09``), which is far past the 40,000 cells up to which a block is laid out whole. Every unit of ``tbx_top`` is therefore laid out on its own from one configuration and one constraint file. The constraints budget each unit's ports as they do the block's, with 600 ps maximum and 50 ps minimum delays on every data port. ``tbx_qmon``, ``tbx_tone``, ``tbx_demod``, ``tbx_anly`` and ``tbx_synth`` are larger than 40,000 cells after layout (``make pnr`` on ``6c99c09``), and they were routed whole.
 
 Note the following settings of ``syn/config.mk`` and ``syn/constraints.sdc``:
 
 * Cores are sized at 45 % utilization, but for ``tbx_reset_sync``, which gets a fixed 20 um die because a smaller one cannot hold the power straps.
-* ``syn/repair_hold.tcl`` repairs hold after clock tree synthesis with no limit on the share of buffers. The 50 ps minimum input delay and the 50 ps clock uncertainty, which also applies to hold, need more hold buffers than the default share allows. Buffers inserted by repair account for 172,377 of the 568,567 cells of the routed units, and 151,414 of them are hold buffers (counted by instance name in the ``6_final.v`` of each unit on ``a0be833``).
+* ``syn/repair_hold.tcl`` repairs hold after clock tree synthesis with no limit on the share of buffers. The 50 ps minimum input delay and the 50 ps clock uncertainty, which also applies to hold, need more hold buffers than the default share allows. Buffers inserted by repair account for 193,867 of the 589,261 cells of the routed units, and 172,551 of them are hold buffers (counted by instance name in the ``6_final.v`` of each unit on ``6c99c09``).
+* Hold in ``tbx_synth`` is repaired to a margin of 30 ps (``HOLD_SLACK_MARGIN``) instead of 0. The joined timing finds paths in ``u_fft16`` that meet hold in the unit but lose up to 21.7 ps at BC when the unit is joined (see Results). The flow's own repairs after clock tree synthesis and global routing take the same margin. It only adds hold buffers and changes no check.
 * In every unit but ``tbx_reset_sync``, ``rst_n`` is the synchronizer's output, launched by the clock. It is therefore constrained like a data input, so that each unit times and repairs the recovery and removal of its clears. Only in ``tbx_top`` and ``tbx_reset_sync`` is ``rst_n`` the chip reset and a false path.
 * ``syn/report_corners.tcl`` writes the worst setup and hold paths of each corner and counts the routed signal nets.
 
@@ -99,7 +100,7 @@ Joined timing
    * - ``all_setup_<corner>.rpt``, ``all_hold_<corner>.rpt``
      - every path, inside the units too
 
-Paths between units are thus timed with the real clock arrival in both units and the extracted wires on both sides, rather than against the port budgets. The joined view has two limits. No top-level layout exists, so a net between two units has no wire between their pins, and the timer does not join the receiving unit's wire to the driver (1,062 drivers of such nets are annotated only in part in ``make pnr-joined`` on ``a0be833``). The clock reaches every unit's tree from the ``clk`` port at once, with no top-level tree and no wire to the unit's clock pin.
+Paths between units are thus timed with the real clock arrival in both units and the extracted wires on both sides, rather than against the port budgets. The joined view has two limits. No top-level layout exists, so a net between two units has no wire between their pins, and the timer does not join the receiving unit's wire to the driver (1,062 drivers of such nets are annotated only in part in ``make pnr-joined`` on ``6c99c09``). The clock reaches every unit's tree from the ``clk`` port at once, with no top-level tree and no wire to the unit's clock pin.
 
 The synchronized reset is constrained in the units because the removal of the clears is otherwise timed nowhere. In ``make pnr-joined`` on commit ``700693d``, with ``rst_n`` a false path in every unit, the reset release from ``u_reset_sync``, whose own clock tree is 17 ps long, reached the clears of ``tbx_tone`` and ``tbx_anly``, whose trees are up to 240 ps long, too soon after their clock edge. The removal checks failed by up to 85.9 ps at WC and 83.5 ps at BC.
 
@@ -116,7 +117,7 @@ Equivalence settings
      - Reason
    * - Register matching
      - Free, with each power-up of the netlist acting as one of the RTL
-     - Synthesis turns 1,645 register bits that hold constants into constants (``make synth-small`` on ``a0be833``), so the registers cannot be paired one to one.
+     - Synthesis turns 1,645 register bits that hold constants into constants (``make synth-small`` on ``6c99c09``), so the registers cannot be paired one to one.
    * - Unknown values of the reference
      - May take any value
      - The reference holds x in a memory read and in a constant (``in/ref.findings``), which synthesis may resolve to any value.
@@ -138,7 +139,7 @@ The glitch rule was tried twice more on the synthesized netlist of commit ``7006
 Results
 -------
 
-Every figure below was measured on commit ``a0be833``, which holds the current design and the flow of this chapter.
+Every figure below was measured on commit ``6c99c09``, which holds the current design and the flow of this chapter, unless it names another commit. Synthesis was started on its parent ``bb25c75``, which differs from it only in the layout settings of ``syn/``.
 
 Synthesis, measured by ``make synth-product`` and ``make synth-small`` at the slow corner. The slack of the timing report is taken with ideal clocks and wires estimated by fan-out before any repair. The synthesis log also gives the slack by its own estimate of the layout (wires, clock tree and port buffers).
 
@@ -153,23 +154,23 @@ Synthesis, measured by ``make synth-product`` and ``make synth-small`` at the sl
      - Setup slack, layout estimate
      - Measured by
    * - 1,024 tones
-     - 1,753,612
+     - 1,753,080
      - 427,124
-     - 333,215.8
-     - +81.2 ps
-     - +28 ps
-     - ``make synth-product`` on ``a0be833``
+     - 333,020.4
+     - +85.6 ps
+     - 0 ps
+     - ``make synth-product`` on ``6c99c09``
    * - 64 tones
-     - 373,838
+     - 373,703
      - 95,079
-     - 61,891.8
-     - +11.3 ps
+     - 61,872.1
+     - +35.7 ps
      - +41 ps
-     - ``make synth-small`` on ``a0be833``
+     - ``make synth-small`` on ``6c99c09``
 
-The target is no negative slack in the timing report at 450 MHz, and both builds meet it. The worst path of the 1,024-tone build runs from ``u_adcfe.first_q[1]`` into the products of the synthesis bank (``u_synth.g_lane[1].u_tree_re.product[8][21]``). The worst path of the 64-tone build runs from ``u_regs/pready_q`` to ``prdata[26]``, an output that the constraints give a 600 ps output delay.
+The target is no negative slack in the timing report at 450 MHz, and both builds meet it. The worst path of the 1,024-tone build runs inside the queue monitor, from ``u_qmon.g_part[1].var_q[6][2]`` to ``u_qmon.g_part[1].update_low_7[25]``. The worst path of the 64-tone build runs from ``u_regs/psel_q`` to ``prdata[4]``, an output that the constraints give a 600 ps output delay. Note that the layout estimate of the 1,024-tone build meets the clock with nothing to spare, on a path from ``u_adcfe.first_q[10]`` into the products of ``u_anly``. That build is not laid out, and the estimate is not a target.
 
-Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` on ``a0be833``. Cells are the standard cells after layout, with tap and tie cells but without fill cells. Slacks are in picoseconds after detailed routing, with parasitics extracted from the routed wires, and include the recovery and removal checks of the clears.
+Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` on ``6c99c09``. Cells are the standard cells after layout, with tap and tie cells but without fill cells. Slacks are in picoseconds after detailed routing, with parasitics extracted from the routed wires, and include the recovery and removal checks of the clears.
 
 .. list-table::
    :header-rows: 1
@@ -193,23 +194,23 @@ Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` o
      - 1,504.9
      - 11.4
    * - ``tbx_qmon``
-     - 40,884
+     - 40,934
      - 10
-     - 41,347 of 41,347
+     - 41,334 of 41,334
      - 0
-     - 417.4
-     - 63.0
-     - 1,067.8
-     - 4.1
+     - 422.2
+     - 65.9
+     - 1,125.9
+     - 4.2
    * - ``tbx_time``
-     - 7,785
+     - 7,658
      - 0
-     - 7,712 of 7,712
+     - 7,581 of 7,581
      - 0
-     - 330.5
-     - 60.2
-     - 992.4
-     - 6.8
+     - 295.6
+     - 52.2
+     - 973.4
+     - 5.6
    * - ``tbx_csum``
      - 17,958
      - 0
@@ -220,41 +221,41 @@ Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` o
      - 1,192.9
      - 3.5
    * - ``tbx_adcfe``
-     - 19,597
+     - 19,750
      - 0
-     - 21,018 of 21,018
+     - 21,172 of 21,172
      - 0
-     - 409.1
-     - 64.1
-     - 1,319.4
-     - 4.2
+     - 423.0
+     - 60.5
+     - 1,337.7
+     - 3.9
    * - ``tbx_regs``
-     - 39,824
+     - 39,408
      - 0
-     - 39,109 of 39,109
+     - 38,755 of 38,755
      - 0
-     - 80.4
-     - 69.5
-     - 549.8
-     - 5.8
+     - 96.7
+     - 71.5
+     - 548.1
+     - 5.4
    * - ``tbx_pkt``
      - 34,407
      - 0
      - 33,269 of 33,269
      - 0
      - 707.7
-     - 68.6
+     - 68.5
      - 850.1
      - 4.4
    * - ``tbx_tone``
-     - 71,835
+     - 71,387
      - 2
-     - 71,475 of 71,475
+     - 71,664 of 71,664
      - 0
-     - 791.2
-     - 69.1
-     - 1,227.6
-     - 4.5
+     - 822.7
+     - 64.9
+     - 1,238.2
+     - 5.0
    * - ``tbx_demod``
      - 95,369
      - 6
@@ -274,18 +275,18 @@ Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` o
      - 844.4
      - 1.2
    * - ``tbx_synth``
-     - 123,071
+     - 144,553
      - 0
-     - 136,907 of 136,907
+     - 158,389 of 158,389
      - 0
-     - 407.2
-     - 57.5
-     - 721.0
-     - 1.9
+     - 489.0
+     - 95.5
+     - 768.4
+     - 24.0
 
-Every unit is fully routed with no router DRC violation, and every unit meets setup and hold at both corners. The worst setup paths of ``tbx_anly`` (10.3 ps, from ``in[23]``), ``tbx_regs`` (``time_rsp`` to ``apb_rsp``) and ``tbx_demod`` (from ``refs``) start at a port, so they are set by the 600 ps port budgets rather than by the logic inside the unit. The joined timing below gives the real paths through those ports far more slack.
+Every unit is fully routed with no router DRC violation, and every unit meets setup and hold at both corners. The worst setup paths of ``tbx_anly`` (10.3 ps, from ``in[23]``), ``tbx_regs`` (96.7 ps, ``time_rsp`` to ``apb_rsp``) and ``tbx_demod`` (124.4 ps, from ``refs``) start at a port, so they are set by the 600 ps port budgets rather than by the logic inside the unit. The joined timing below gives the real paths through those ports far more slack.
 
-Joined timing, measured by ``make pnr-joined`` on ``a0be833``, on the layouts above. Slacks are in picoseconds.
+Joined timing, measured by ``make pnr-joined`` on ``6c99c09``, on the layouts above. Slacks are in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -296,28 +297,28 @@ Joined timing, measured by ``make pnr-joined`` on ``a0be833``, on the layouts ab
      - Setup BC
      - Hold BC
    * - Across a unit border
-     - 312.0
-     - 80.1
-     - 959.0
-     - 27.1
+     - 252.8
+     - 82.0
+     - 927.4
+     - 24.6
    * - Between two units' registers
-     - 312.0
-     - 279.2
-     - 1,286.5
-     - 93.4
+     - 303.5
+     - 230.5
+     - 1,281.7
+     - 70.8
    * - All paths
-     - 268.0
-     - 43.8
-     - 959.0
-     - −6.3
+     - 252.8
+     - 48.6
+     - 927.4
+     - 1.2
 
-Every path across a unit border meets setup and hold at both corners. The worst setup path across a border runs from ``u_adcfe/first_q[10]`` into ``u_anly/late_second_im_q[3][21]`` at WC, and from ``u_regs/address[1]`` to ``prdata[11]`` at BC. The worst hold path across a border runs from ``adc_data[39]`` into ``u_adcfe/adc_q[39]`` at both corners. Between units, the worst hold path at BC is the removal of a clear in ``u_adcfe`` after the reset release from ``u_reset_sync``.
+Every path meets setup and hold at both corners, so ``make pnr-joined`` passes. The worst setup path across a border runs from ``u_regs/address[4]`` to ``prdata[14]`` at WC, and from ``u_regs/address[2]`` to ``prdata[13]`` at BC. The worst hold path across a border runs from the ``pps`` input into ``u_time/u_pps.pps_q`` at both corners. Between units, the worst hold path at both corners is the removal of a clear in ``u_time`` after the reset release from ``u_reset_sync``. The worst hold path of all at BC (+1.2 ps) lies inside ``u_anly``, from ``u_fft.a_re[0][1][9]`` to ``u_fft.g_twiddle[0].g_point[1].g_rotate.delay_re[0][9]``.
 
-The target is missed inside ``u_synth`` at BC, by 6.3 ps (−6.27 ps) from ``u_fft16.b_re[2][3][18]`` to ``u_fft16.even_diff2_re[3][19]``, so ``make pnr-joined`` fails on this tree. It is the only path with negative slack in the joined run. The path passes one full adder (``_171191_``, input A to SN), whose carry input is driven from the same register through a second adder. The joined run takes these two inputs to switch together and lowers the adder's delay by 21.7 ps, so the path gains −2.9 ps from the register output to the adder output.
+On commit ``a0be833``, with hold repaired to 0 ps in every unit, ``make pnr-joined`` failed by −6.27 ps at BC from ``u_synth/u_fft16.b_re[2][3][18]`` to ``u_synth/u_fft16.even_diff2_re[3][19]``, and it was the only path with negative slack. The path passes one full adder (``_171191_``, input A to SN), whose carry input is driven from the same register through a second adder. The joined run takes these two inputs to switch together and lowers the adder's delay by 21.7 ps. Timed in ``tbx_synth`` alone, with the same nets, parasitics and arrivals at the adder, the path met hold by 15.6 ps. The cause of the difference between the two runs has not been found. The joined run on ``700693d`` showed the same effect on another adder of ``u_fft16`` (−4.7 ps). The hand timing of that path is kept in ``tools/logs/pnr.txt`` and was not repeated on ``6c99c09``.
 
-The path was also timed by hand on the same tree, with the libraries, netlists and parasitics of ``make pnr`` and ``make pnr-joined`` (excerpts in ``tools/logs/pnr.txt``). Timed in ``tbx_synth`` alone, the same arc takes 18.8 ps and the path meets hold by 15.6 ps. Both runs see the same nets, parasitics and arrivals at the adder, where the carry input switches 21.4 ps after input A. When the joined run times every input of a gate on its own, the path gives the unit's +15.6 ps and the worst hold slack of all paths at BC is +1.2 ps (inside ``u_anly``). The cause of the difference between the two runs has not been found, and no setting was changed for it. The joined run on ``700693d`` showed the same effect on another adder of ``u_fft16`` (−4.7 ps).
+The joined run keeps its treatment of such inputs. Instead, hold in ``tbx_synth`` is now repaired to a 30 ps margin, which covers the 21.7 ps loss and leaves room for the change after routing. In ``make pnr-joined`` on ``6c99c09`` the same path meets hold at BC by 9.4 ps, with a hold buffer added before the register, and the worst hold slack at a register's data input inside ``u_synth`` is 4.6 ps at BC and 65.5 ps at WC (``u_fft16.g_twiddle[3].g_point[2].g_multiply.high_ir[21]``), against 24.0 ps at BC when the unit is timed alone. The margin costs 21,482 cells in ``tbx_synth`` (123,071 on ``a0be833``, 144,553 now), and its setup slack did not drop. The figures of that path and of ``u_synth`` were timed by hand with ``report_checks`` after ``syn/joined_timing.tcl``, on the design and parasitics of ``make pnr-joined`` on ``6c99c09`` (excerpts in ``tools/logs/pnr.txt``).
 
-Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-routed`` on ``a0be833``:
+Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-routed`` on ``6c99c09``:
 
 .. list-table::
    :header-rows: 1
@@ -327,12 +328,12 @@ Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-
      - Wall time
    * - Synthesized, 64 tones
      - Equivalent (exit 0), 18 macros compared at their pins
-     - 8.5 min
+     - 6.8 min
    * - Routed, 64 tones
      - Equivalent (exit 0), 18 macros compared at their pins
-     - 7.5 min
+     - 5.9 min
 
-Gate-level run, measured by ``make gate-sim`` and ``make gate-sim-routed`` on ``a0be833``:
+Gate-level run, measured by ``make gate-sim`` and ``make gate-sim-routed`` on ``6c99c09``:
 
 .. list-table::
    :header-rows: 1
@@ -358,7 +359,8 @@ The testbench compares ``dac_data`` with the model on every cycle. It also probe
 Caveats
 -------
 
-* The joined timing has no top-level wires and no top-level clock tree. The skew between the units' trees (up to 207 ps at WC in ``make pnr-joined`` on ``a0be833``) is timed as it is, with nothing to balance it.
+* The joined timing has no top-level wires and no top-level clock tree. The skew between the units' trees (up to 207 ps at WC in ``make pnr-joined`` on ``6c99c09``) is timed as it is, with nothing to balance it.
+* Hold in the joined timing is thin. The worst path of all has 1.2 ps at BC inside ``u_anly``, whose hold is repaired to 0 ps, and ``u_synth`` keeps 4.6 ps. A change in any unit can bring back a joined hold miss of the kind seen on ``a0be833``.
 * The reference of the RTL holds x in a memory read and in a constant. The equivalence check takes such an x as a value that can be anything, as synthesis does.
 * Glitches on the clears are not checked by the equivalence runs, because the control rule is off.
 
@@ -370,3 +372,4 @@ Not run
 * Gate-level runs of any case but ``loopback_basic``, and any gate-level run with timing.
 * The glitch rule of the equivalence check on this tree. It was last tried on ``700693d``.
 * The GDS merge and DRC of the layout outside the router. The flow stops at the final report.
+* The joined timing with every input of a gate timed on its own, and the timing of the adder's arcs in ``tbx_synth`` alone. Both were last done by hand on ``a0be833``.
