@@ -598,7 +598,7 @@ Continuous integration
 
 CI runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` one after the other, each in its own make call. It prints each target's wall time as the target ends and the six times again at the end, and it stops at the first target that fails. The six must finish within half an hour. ``test``, ``formal`` and ``mutants`` run half as many jobs at a time as the machine has cores, and ``coverage`` runs four.
 
-The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, on an 8-core machine with no other load.
+The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, on an 8-core machine that was running a layout and a set of equivalence proofs at the same time, so they are longer than on an idle machine.
 
 .. list-table:: Wall time per target
    :header-rows: 1
@@ -606,19 +606,19 @@ The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, o
    * - Target
      - Time
    * - ``lint``
-     - 39 s
+     - 41 s
    * - ``test``
-     - 142 s (99 targets)
+     - 345 s (108 targets)
    * - ``elab``
-     - 7 s
+     - 11 s
    * - ``coverage``
-     - 365 s
+     - 570 s
    * - ``formal``
-     - 227 s (12 proofs)
+     - 131 s (12 proofs, the longest 122 s)
    * - ``mutants``
-     - 102 s (42 faults)
+     - 216 s (41 faults)
 
-The whole run took 882 s. On a machine with 2 cores the three parallel targets run one job at a time, and the earlier one-job runs of the same targets suggest about 25 minutes in all, which has not been measured.
+The whole run took 1,314 s. On a machine with 2 cores the three parallel targets run one job at a time, which has not been measured.
 
 Not checked yet
 ---------------

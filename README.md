@@ -54,11 +54,13 @@ make lint test elab coverage formal mutants
 
 The file lists are `rtl/tbx.f` (1,024 tones) and `rtl/tbx_small.f` (64 tones). The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
-A release also runs `make synth pnr equivalence gate-sim`, outside CI. `make synth` synthesizes both builds, and `make pnr` lays out the 64-tone build unit by unit, every unit of `tbx_top` from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`). `doc/implementation.rst` gives the steps and their measured results.
+A release also runs `make synth pnr pnr-joined equivalence gate-sim gate-sim-routed mutant-proofs`, outside CI. `make synth` synthesizes both builds, and `make pnr` lays out the 64-tone build unit by unit, every unit of `tbx_top` from one configuration (`syn/config.mk`) and one constraint file (`syn/constraints.sdc`). `make pnr-joined` times the routed units joined under the top level, and `make mutant-proofs` reruns the equivalence proofs of the surviving mutants. `doc/implementation.rst` gives the steps and their measured results.
 
 Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only to regenerate the prototype coefficients with `scripts/gen_prototype.py`.
 
 ## Measured results
+
+Every figure below was measured on the current design by the make target named beside it. `doc/implementation.rst` names the commit of each implementation figure.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -66,15 +68,20 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 | Output path, 1,024 tones, N = 1,024, 50% ready | no frame lost, last beat within 3,000 cycles of the window end | 21 frames, none lost; worst 1,777 cycles from the demodulators' window end and 2,287 from the generator's (D = 255) | `make product-case-output_latency_1024` |
 | Glitch monitor, k = 5, 200,000 seeded Gaussian samples | at least 99% of glitches peaking above 8 sigma flagged, at most 0.1% of clean samples flagged | 756 of 756 glitches above 8 sigma flagged (100%); 5 of 174,311 clean samples flagged (0.0029%); every record bit-exact with the model | `make glitch-target` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.7% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values | `make coverage` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 36 of 42 caught, 4 proved equivalent, 2 waived | `make mutants` |
-| Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 25.1 ps (`tbx_anly`, WC), worst hold slack 0.6 ps (`tbx_anly`, BC) | `make pnr`, on the design before this release's additions |
-| Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | missed: 1,024 tones (1,762,480 cells) −173.6 ps from the APB address into the sweep and staging registers; 64 tones −19.2 ps from the channel-sample phase into the synthesis products; the synthesis estimate of the layout meets the clock in both (+22 ps, +45 ps) | `make synth` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.5% of lines, 98.7% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values | `make coverage` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 12 of 12 pass, the longest in 122 s | `make formal` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 41 faults: 35 caught, 4 proved equivalent, 2 waived; `make mutant-proofs` proves all 4 again (4 passed, 0 failed) | `make mutants`, `make mutant-proofs` |
+| Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 1,024 tones (1,753,080 cells) +85.6 ps, 64 tones (373,703 cells) +35.7 ps | `make synth` |
+| Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC) | `make pnr` |
+| Joined timing of the routed units | no negative setup or hold slack | met: worst setup 252.8 ps (WC), worst hold 1.2 ps (BC, inside `tbx_anly`); across unit borders 252.8 ps setup and 24.6 ps hold | `make pnr-joined` |
+| Equivalence and gate-level run, 64 tones | synthesized and routed netlists equal to the RTL; one case passes on each, every control output known after reset | both netlists equivalent, 18 macros compared at their pins; `loopback_basic` passes on both, 0 of 26,000 DAC words differ, no control output unknown in 26,015 cycles | `make equivalence gate-sim gate-sim-routed` |
 
 ## Known issues
 
 - The 1,024-tone build is synthesized and timed but not laid out, so full-size closure rests on the synthesis timing report.
 - Layout runs unit by unit. `make pnr-joined` times the routed units joined under the top level with each unit's own parasitics and clock tree, but with no top-level wires and no top-level clock tree, so the skew between units is not balanced and the nets between units have no wire.
+- The joined timing has little hold margin. The joined run takes about 20 ps off some full-adder arcs inside `tbx_synth`, whose inputs it treats as switching together, where the unit's own timing does not, and the cause is not known. `tbx_synth` is therefore laid out with a 30 ps hold margin (21,482 more cells), and the worst joined hold slack is 1.2 ps (inside `tbx_anly`). A change in any unit can bring back a joined hold miss.
+- The synthesis estimate of the 1,024-tone layout meets the clock with 0 ps to spare, although the timing report, which is the target, has 85.6 ps.
 - The equivalence checks of the 64-tone netlists pass with the clock and reset glitch rule off. With it on they end undecided on the reset synchronizer's last flop.
 - The window flags cover every affected sample only when the reference delay is within 8 channel samples of the loop's actual delay.
 - Two chips fed the same PPS, program and ADC samples drive the same DAC words from the load cycle on, but send the same frames only when their DC estimates agree at the load (DC removal disabled, or frozen at the same value), because each estimate carries its chip's history from before the load.
