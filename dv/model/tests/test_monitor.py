@@ -184,15 +184,20 @@ def test_registers_and_rejections():
     assert REGISTERS["GLITCHES"] == 0x108
 
 
+def loopback_monitor_ops(length):
+    """Loopback run with the monitor enabled, started at cycle 1300."""
+    return [{"cycle": 10, "write": "N_NEXT", "data": length},
+            {"cycle": 12, "write": "FE_CONTROL", "data": 1},
+            {"cycle": 14, "write": "MON_SETTINGS", "data": "0x08020445"},
+            {"cycle": 16, "write": "MON_CONTROL", "data": 3},
+            {"cycle": 1000, "write": "COMMIT", "data": 3},
+            {"cycle": 1300, "write": "CONTROL", "data": 1}]
+
+
 def test_frames_in_the_block_model():
     print("monitor: frames of a loopback run carry the warm-up bits, then none")
     length = 1024
-    ops = [{"cycle": 10, "write": "N_NEXT", "data": length},
-           {"cycle": 12, "write": "FE_CONTROL", "data": 1},
-           {"cycle": 14, "write": "MON_SETTINGS", "data": "0x08020445"},
-           {"cycle": 16, "write": "MON_CONTROL", "data": 3},
-           {"cycle": 1000, "write": "COMMIT", "data": 3},
-           {"cycle": 1300, "write": "CONTROL", "data": 1}]
+    ops = loopback_monitor_ops(length)
     case = prepare_case({"tones": 64, "cycles": 1300 + 2 * length * 7 + 400, "ops": ops,
                          "tone_set": {"kind": "random", "bank": 1, "amp": 2, "n": length}})
     model = BlockModel(case["tones"], case["cycles"], case["accesses"], case["converter"], progress=None).run()
@@ -325,12 +330,7 @@ def test_switch_checker_refuses_what_it_cannot_decide():
 def test_open_frames_in_the_block_model():
     print("monitor: a write marked observed may fall while a frame enters the monitor, and leaves its records open")
     length = 1024
-    ops = [{"cycle": 10, "write": "N_NEXT", "data": length},
-           {"cycle": 12, "write": "FE_CONTROL", "data": 1},
-           {"cycle": 14, "write": "MON_SETTINGS", "data": "0x08020445"},
-           {"cycle": 16, "write": "MON_CONTROL", "data": 3},
-           {"cycle": 1000, "write": "COMMIT", "data": 3},
-           {"cycle": 1300, "write": "CONTROL", "data": 1}]
+    ops = loopback_monitor_ops(length)
     cycles = 1300 + 2 * length * 7 + 400
 
     def run(extra):
