@@ -598,7 +598,7 @@ Continuous integration
 
 CI runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` one after the other, each in its own make call. It prints each target's wall time as the target ends and the six times again at the end, and it stops at the first target that fails. The six must finish within half an hour. ``test``, ``formal`` and ``mutants`` run half as many jobs at a time as the machine has cores, and ``coverage`` runs four.
 
-The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, on an 8-core machine that was running a layout and a set of equivalence proofs at the same time, so they are longer than on an idle machine.
+The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, on an 8-core machine with no other load. A run beside a layout and a set of equivalence proofs took 1,314 s.
 
 .. list-table:: Wall time per target
    :header-rows: 1
@@ -606,19 +606,19 @@ The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, o
    * - Target
      - Time
    * - ``lint``
-     - 41 s
+     - 40 s
    * - ``test``
-     - 345 s (108 targets)
+     - 192 s (108 targets)
    * - ``elab``
-     - 11 s
+     - 7 s
    * - ``coverage``
-     - 570 s
+     - 445 s
    * - ``formal``
-     - 131 s (12 proofs, the longest 122 s)
+     - 89 s (12 proofs, the longest 85 s)
    * - ``mutants``
-     - 216 s (41 faults)
+     - 111 s (41 faults)
 
-The whole run took 1,314 s. On a machine with 2 cores the three parallel targets run one job at a time, which has not been measured.
+The whole run took 884 s. On a machine with 2 cores the three parallel targets run one job at a time, which has not been measured.
 
 Not checked yet
 ---------------

@@ -69,7 +69,7 @@ Every figure below was measured on the current design by the make target named b
 | Glitch monitor, k = 5, 200,000 seeded Gaussian samples | at least 99% of glitches peaking above 8 sigma flagged, at most 0.1% of clean samples flagged | 756 of 756 glitches above 8 sigma flagged (100%); 5 of 174,311 clean samples flagged (0.0029%); every record bit-exact with the model | `make glitch-target` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
 | RTL coverage | 90% of lines and branches, every cover point | 99.5% of lines, 98.7% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 12 of 12 pass, the longest in 122 s | `make formal` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 12 of 12 pass, the longest in 85 s on an idle machine | `make formal` |
 | Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 41 faults: 35 caught, 4 proved equivalent, 2 waived; `make mutant-proofs` proves all 4 again (4 passed, 0 failed) | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 1,024 tones (1,753,080 cells) +85.6 ps, 64 tones (373,703 cells) +35.7 ps | `make synth` |
 | Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC) | `make pnr` |
@@ -90,7 +90,7 @@ Every figure below was measured on the current design by the make target named b
 - `monitor-switch` places every monitor settings write at its frame from the testbench's view of the record stream into the monitor, an internal signal of `tbx_top`. It does not check `GLITCHES` after such a write, and it runs only from reset on the RTL.
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
-- Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they take about 80 s and 110 s.
+- Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they take 61 s and 85 s.
 - The register file `tbx_regs` holds about 636 lines of logic after the APB access was registered, over the team's guide of 600.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about 30 minutes and is not part of CI.
 - Code repeated where one piece could serve: the counter-load detectors in the assertions of `tbx_adcfe` and `tbx_tone_lane`, the clamp function of `tbx_adcfe` and `tbx_anly`, and the macro simulation models.
