@@ -163,6 +163,11 @@ The monitor statistics, PPS alignment, the sweep sequencer and the landing of se
      - medium
      - The assertions skip a load by the time base's load flag, which the unit testbenches drive. An inverted output check that passed ``unit-anly`` before now fails it.
      - ``unit-anly``, ``unit-synth``
+   * - A9
+     - Four assertions that check the monitor's pipelined arithmetic against the formulas written whole fired in the coverage build although every record matched the model, so that build left them out.
+     - low
+     - The design was right. The checks took ``$past`` of nets declared inside the per-part generate loop, which Verilator 5.052 samples from the loop's first iteration, so the Q checks compared against the I formulas. The formulas now sit in module-level arrays indexed by the part, and the checks run in both simulators.
+     - ``unit-qmon``, ``glitch-target``, ``cases-monitor`` and ``make coverage``
    * - F1
      - A settings write that completes in the second cycle of channel sample m, four channel samples before a window boundary, landed one window late, because the register file passed the pending flag to the sequencer a cycle after the write and the sequencer gathers requests per channel sample.
      - medium
