@@ -133,7 +133,6 @@ module tbx_time
   logic                                pps_wait;
   logic        [    PPS_WAIT_BITS-1:0] pps_left;
   logic                                pps_plan_now;
-  logic                                flush_discard;
   logic        [        HOLD_BITS-1:0] flush_left;
   logic                                loaded;
   logic        [      SETTLE_BITS-1:0] settle_count;
@@ -190,7 +189,7 @@ module tbx_time
   assign tick.load     = loaded;
   assign tick.settled  = settled;
 
-  // Count out the settling time after reset and after a load
+  // Mark the first cycle on a loaded count and count out the settling time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loaded       <= 1'b0;
@@ -529,10 +528,8 @@ module tbx_time
   // Discard the windows in flight and hold the sideband off until the old markers are gone
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_discard <= 1'b0;
-      flush_left    <= '0;
+      flush_left <= '0;
     end else begin
-      flush_discard <= load_go;
       if (load_go) begin
         flush_left <= HOLD_BITS'(req.delay) + HOLD_BITS'(HOLD_SPAN);
       end else if (cs_first && flush_left != '0) begin
@@ -542,7 +539,7 @@ module tbx_time
   end
 
   assign flush.load    = load_go;
-  assign flush.discard = flush_discard;
+  assign flush.discard = loaded;
   assign flush.hold    = flush_left != '0;
 
   always_comb begin
