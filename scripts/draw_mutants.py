@@ -4,7 +4,8 @@
 Lines are drawn with shuf from the units named on the command line, half from
 control logic and half from datapath logic. Each drawn line gets the first
 operator of a fixed list that applies to it. Rows already in the table are
-kept; a later draw only adds rows.
+kept; a later draw only adds rows. Lines whose fault the compiler refused are
+listed in the refused table and are not drawn again.
 """
 
 import argparse
@@ -92,6 +93,8 @@ def shuffled(items, seed):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=pathlib.Path, default=pathlib.Path("dv/mutants/mutants.tsv"))
+    parser.add_argument("--refused", type=pathlib.Path, default=pathlib.Path("dv/mutants/refused.tsv"),
+                        help="lines whose fault did not compile, never drawn again")
     parser.add_argument("--seed", default="tabuaeran")
     parser.add_argument("--count", type=int, required=True, help="rows to add")
     parser.add_argument("--kind", choices=["control", "datapath"], help="draw only this kind")
@@ -103,6 +106,11 @@ def main():
     if args.table.exists():
         rows = [line for line in args.table.read_text().splitlines()[1:] if line.strip()]
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in rows}
+    if args.refused.exists():
+        for line in args.refused.read_text().splitlines()[1:]:
+            if line.strip():
+                fields = line.split("\t")
+                taken.add((fields[0], fields[1]))
 
     pools = {"control": [], "datapath": []}
     for spec in args.units:
