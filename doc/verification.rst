@@ -515,6 +515,53 @@ Glitch target
 
 The targets are at least 99% of the glitches with a peak above 8 σ flagged, and at most 0.1% of the clean records flagged. The run holds 1,291 glitches, 756 of them above 8 σ, and 174,311 clean records.
 
+RAM wrapper unit
+----------------
+
+``make unit-ram`` drives ``tbx_ram_sp`` on its own ports at every parameter set that the two builds instantiate, and at seven more sets that reach the 64x256 macro and both sides of each shape rule. The sets run one after another, each from its own fixed seed, and ``+seed=N`` changes all of them. Each set writes every address once in a random order and reads every address back in another random order. It then runs 4 x DEPTH + 64 random steps that mix writes, reads, a read right after a write to the same address, and idle cycles, and finally reads every address again. In an idle cycle ``en`` is low while ``we``, ``addr`` and ``wdata`` take random values, so the later reads also show that such a cycle writes nothing.
+
+After every read the testbench compares ``rdata`` in each cycle up to the next access, so the word must appear in the cycle after the read and hold through idle cycles. It does not compare ``rdata`` after a write or before the first read, where it is not defined. The first mismatch stops the run with an ``ERROR`` line that gives the set, the address and the expected and seen words. A watchdog stops the run after 200,000 cycles, and a full run takes about 33,000.
+
+.. list-table:: RAM wrapper parameter sets
+   :header-rows: 1
+
+   * - DEPTH x WIDTH
+     - Used in
+     - Storage
+   * - 64 x 36, 13 x 128
+     - 64-tone build
+     - flops
+   * - 256 x 132
+     - 64-tone build
+     - 256x128 macros
+   * - 32 x 130, 32 x 222
+     - 64-tone build
+     - 32x46 macros
+   * - 1,024 x 36
+     - 1,024-tone build
+     - 2048x39 macros
+   * - 256 x 2,052
+     - 1,024-tone build
+     - 256x256 macros
+   * - 512 x 130, 512 x 222
+     - 1,024-tone build
+     - 256x128 macros in two rows
+   * - 193 x 128
+     - 1,024-tone build
+     - 256x128 macros
+   * - 64 x 300, 40 x 120
+     - testbench only
+     - 64x256 macros
+   * - 23 x 45, 1 x 9, 91 x 45 (4,095 bits)
+     - testbench only
+     - flops
+   * - 100 x 41 (4,100 bits)
+     - testbench only
+     - 256x128 macros
+   * - 130 x 40
+     - testbench only
+     - 2048x39 macros, two columns
+
 Cover points
 ------------
 
