@@ -49,6 +49,16 @@ module tb_regs_env
   localparam logic [15:0] SWEEP_END = 16'h0CC;
   localparam logic [15:0] SWEEP_CONTROL = 16'h0D0;
   localparam logic [15:0] SWEEP_STATUS = 16'h0D4;
+  localparam logic [15:0] PPS_CONTROL = 16'h180;
+  localparam logic [15:0] PPS_CONFIG = 16'h184;
+  localparam logic [15:0] PPS_WIDTH = 16'h188;
+  localparam logic [15:0] PPS_PERIOD = 16'h18C;
+  localparam logic [15:0] PPS_TOLERANCE = 16'h190;
+  localparam logic [15:0] PPS_LOAD_LO = 16'h194;
+  localparam logic [15:0] PPS_LOAD_HI = 16'h198;
+  localparam logic [15:0] PPS_STATUS = 16'h19C;
+  localparam logic [15:0] PPS_CAPTURE_LO = 16'h1A0;
+  localparam logic [15:0] PPS_COUNTER_BASE = 16'h1A8;
   localparam logic [15:0] TABLE_BASE = 16'h8000;
   localparam int unsigned COUNTERS = 7;
 
@@ -67,6 +77,9 @@ module tb_regs_env
   localparam logic [31:0] NEW_N = 32'h2;
   localparam logic [31:0] GO = 32'h1;
   localparam logic [31:0] RETURN = 32'h1;
+  localparam logic [31:0] ARM = 32'h1;
+  localparam logic [31:0] DISARM = 32'h2;
+  localparam logic [31:0] PPS_ARMED = 32'h2;
   localparam logic [31:0] STATUS_SETTINGS = 32'h200;
   localparam logic [31:0] STATUS_SWEEP = 32'h400;
   localparam logic [31:0] SWEEP_RUNNING = 32'h1_0000;
@@ -1713,6 +1726,119 @@ module tb_regs_env
     end
   endtask
 
+  // PPS page fields and the rules of its control and load writes
+  task automatic test_pps_page();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    $display("tb_regs %s: PPS page", name);
+    reset_plain();
+    read_expect(PPS_CONTROL, 0);
+    read_expect(PPS_CONFIG, 32'h300);
+    read_expect(PPS_WIDTH, 16);
+    read_expect(PPS_PERIOD, 1_800_000_000);
+    read_expect(PPS_TOLERANCE, 1_800);
+    read_expect(PPS_LOAD_LO, 0);
+    read_expect(PPS_LOAD_HI, 0);
+    read_expect(PPS_STATUS, 0);
+    for (int index = 0; index < 7; index++) begin
+      read_expect(PPS_CAPTURE_LO + 16'(4 * index), 0);
+    end
+    expect_reject(1'b0, PPS_COUNTER_BASE + 16'd20, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b1, PPS_STATUS, 0, 4'hF, E_ADDRESS);
+
+    // Accept control writes that arm nothing
+    write_ok(PPS_CONTROL, 0);
+    write_ok(PPS_CONTROL, DISARM);
+    write_ok(PPS_CONTROL, 32'hFFFF_FFFC);
+    read_expect(ERROR, 0);
+    read_expect(PPS_STATUS, 0);
+
+    // Reject ARM and DISARM together, armed or not
+    expect_reject(1'b1, PPS_CONTROL, ARM | DISARM, 4'hF, E_VALUE);
+    expect_reject(1'b1, PPS_CONTROL, 32'hFFFF_FFFF, 4'hF, E_VALUE);
+    read_expect(PPS_STATUS, 0);
+
+    // Load only a multiple of 16
+    write_ok(PPS_LOAD_LO, 32'hFFFF_FFF0);
+    read_expect(PPS_LOAD_LO, 32'hFFFF_FFF0);
+    write_ok(PPS_LOAD_HI, 32'h8765_4321);
+    read_expect(PPS_LOAD_HI, 32'h8765_4321);
+    for (int bit_index = 0; bit_index < 4; bit_index++) begin
+      expect_reject(1'b1, PPS_LOAD_LO, 32'h0000_1230 | (32'(1) << bit_index), 4'hF, E_VALUE);
+    end
+    expect_reject(1'b1, PPS_LOAD_LO, 32'hFFFF_FFFF, 4'hF, E_VALUE);
+    read_expect(PPS_LOAD_LO, 32'hFFFF_FFF0);
+    write_ok(PPS_LOAD_LO, 32'h0000_0010);
+    read_expect(PPS_LOAD_LO, 32'h0000_0010);
+    write_ok(PPS_LOAD_LO, 0);
+    read_expect(PPS_LOAD_LO, 0);
+    write_ok(PPS_LOAD_LO, 32'h0001_2340);
+    read_expect(PPS_LOAD_LO, 32'h0001_2340);
+
+    // Arm, then meet every rule of an armed start
+    write_ok(PPS_CONTROL, ARM);
+    read_expect(PPS_STATUS, PPS_ARMED);
+    expect_reject(1'b1, PPS_CONTROL, ARM, 4'hF, E_START);
+    expect_reject(1'b1, PPS_CONTROL, ARM | DISARM, 4'hF, E_VALUE);
+    expect_reject(1'b1, CONTROL, START, 4'hF, E_START);
+    expect_reject(1'b1, PPS_LOAD_LO, 32'h0000_0020, 4'hF, E_VALUE);
+    expect_reject(1'b1, PPS_LOAD_LO, 32'h0000_0021, 4'hF, E_VALUE);
+    expect_reject(1'b1, PPS_LOAD_HI, 32'h0000_0001, 4'hF, E_VALUE);
+    read_expect(PPS_LOAD_LO, 32'h0001_2340);
+    read_expect(PPS_LOAD_HI, 32'h8765_4321);
+    read_expect(PPS_STATUS, PPS_ARMED);
+    read(STATUS, rdata);
+    check_value("STATUS state and start allowed while armed", longint'(rdata[2:0]), 0);
+
+    // Keep both sticky bits of the page until each is cleared
+    apb(1'b1, PPS_CONTROL, ARM, 4'hF, rdata, error, done_cycle);
+    check(error, "second ARM accepted");
+    apb(1'b1, PPS_LOAD_LO, 32'h0000_0008, 4'hF, rdata, error, done_cycle);
+    check(error, "unaligned load time accepted");
+    read_expect(ERROR, 32'h24);
+    write_ok(ERROR, 32'h04);
+    read_expect(ERROR, 32'h20);
+    write_ok(ERROR, 32'h20);
+    read_expect(ERROR, 32'h00);
+
+    // Disarm, after which arming and loading are accepted again
+    write_ok(PPS_CONTROL, DISARM);
+    read_expect(PPS_STATUS, 0);
+    read(STATUS, rdata);
+    check_value("STATUS state and start allowed after DISARM", longint'(rdata[2:0]), 4);
+    write_ok(PPS_CONTROL, DISARM);
+    write_ok(PPS_LOAD_HI, 32'h0000_0002);
+    write_ok(PPS_LOAD_LO, 32'h0000_0100);
+    read_expect(PPS_LOAD_HI, 32'h0000_0002);
+    read_expect(PPS_LOAD_LO, 32'h0000_0100);
+    write_ok(PPS_CONTROL, ARM);
+    read_expect(PPS_STATUS, PPS_ARMED);
+    write_ok(PPS_CONTROL, DISARM);
+    read_expect(PPS_STATUS, 0);
+    read_expect(ERROR, 0);
+
+    // Hold the qualifier settings while PPS is enabled
+    write_ok(PPS_WIDTH, 32'hFFFF_0020);
+    read_expect(PPS_WIDTH, 32'h0000_0020);
+    write_ok(PPS_PERIOD, 32'hFFFF_FFFF);
+    read_expect(PPS_PERIOD, 32'hFFFF_FFFF);
+    write_ok(PPS_TOLERANCE, 32'hABCD_1234);
+    read_expect(PPS_TOLERANCE, 32'h0000_1234);
+    write_ok(PPS_CONFIG, 32'hFFFF_0501);
+    read_expect(PPS_CONFIG, 32'h0000_0501);
+    expect_reject(1'b1, PPS_WIDTH, 8, 4'hF, E_VALUE);
+    expect_reject(1'b1, PPS_PERIOD, 1_800_000_000, 4'hF, E_VALUE);
+    expect_reject(1'b1, PPS_TOLERANCE, 1_800, 4'hF, E_VALUE);
+    read_expect(PPS_WIDTH, 32'h0000_0020);
+    read_expect(PPS_PERIOD, 32'hFFFF_FFFF);
+    read_expect(PPS_TOLERANCE, 32'h0000_1234);
+    write_ok(PPS_CONFIG, 32'h0000_0300);
+    write_ok(PPS_WIDTH, 0);
+    read_expect(PPS_WIDTH, 0);
+    read_expect(ERROR, 0);
+  endtask
+
   initial begin
     name = (TONES > 64) ? "product" : "small";
     done = 1'b0;
@@ -1736,6 +1862,7 @@ module tb_regs_env
     test_settings();
     test_sweep();
     test_sweep_stops();
+    test_pps_page();
 
     $display("tb_regs %s: done", name);
     done = 1'b1;
