@@ -18,6 +18,11 @@ ACC_MIN = -(1 << 31)
 FLAG_REACH_BEFORE = 40
 FLAG_REACH_AFTER = 36
 
+# Counter load: sideband held off for D + 32 indices at the shortest reference delay, first
+# window start 64 indices after the load
+LOAD_HOLD = 28 + 32
+LOAD_RESTART = 64
+
 # Sideband bit positions
 FINISH = 1
 START = 2
@@ -40,6 +45,8 @@ class Timeline:
         self.ovr = []
         self.data = []
         self.pushes = {}
+        self.loads = []
+        self.held = set()
         self.epoch = 0
         self.length = 0
 
@@ -62,6 +69,20 @@ class Timeline:
     def set_ovr(self, index):
         self.ensure(index)
         self.ovr[index] = 1
+
+    def load(self, index):
+        """Load the counter so that index is the first on the new scale."""
+        self.ensure(index + LOAD_HOLD)
+        self.loads.append(index)
+        self.held.update(range(index, index + LOAD_HOLD))
+
+    def seen(self, index):
+        """Sideband as the demodulators act on it."""
+        return 0 if index in self.held else self.sideband[index]
+
+    def control(self, index):
+        """Load in the second cycle of this index (bit 0), sideband held (bit 1)."""
+        return int(index + 1 in self.loads) | (int(index in self.held) << 1)
 
     def push(self, index, first, n, phase=None):
         if first:
@@ -198,11 +219,14 @@ def build_scenario(tones, rng, saturation_len, short_len):
     line.ensure(e - 1)
     stop(e, 200)
     line.mark(e, CLIP)
-    if short_len == 0:
-        return line
+    if short_len > 0:
+        short_windows(line, e + 200, short_len, start_window, boundary, stop)
+    counter_loads(line, line.length, n, start_window, boundary, stop)
+    return line
 
-    # Short windows: boundaries, a restart on a boundary, a restart inside, a stop
-    a = e + 200
+
+def short_windows(line, a, short_len, start_window, boundary, stop):
+    """Short windows: boundaries, a restart on a boundary, a restart inside, a stop."""
     start_window(a, True, short_len)
     for k in range(1, 4):
         boundary(a + k * short_len, k == 2, short_len)
@@ -214,7 +238,33 @@ def build_scenario(tones, rng, saturation_len, short_len):
     e = restart + 3 * short_len
     line.ensure(e - 1)
     stop(e, 200)
-    return line
+
+
+def counter_loads(line, a, n, start_window, boundary, stop):
+    """Counter loads at the first and last index of a closing window's reach, and one beyond.
+
+    Each load discards the window open at it. A clip and a finish that arrive while the
+    sideband is held must change nothing.
+    """
+    start_window(a, True)
+    boundary(a + n)
+    for offset in (1, FLAG_REACH_AFTER, FLAG_REACH_AFTER + 1):
+        e = a + 2 * n
+        boundary(e)
+        load = e + offset
+        line.load(load)
+        line.mark(load + 2, CLIP)
+        line.mark(load + 10, FINISH)
+        a = load + LOAD_RESTART
+
+        # After the load with nothing closing, start a window that is neither first nor last
+        # of its epoch, which must stay unflagged. The unit takes any descriptor.
+        start_window(a, offset <= FLAG_REACH_AFTER)
+        boundary(a + n)
+
+    e = a + 2 * n
+    line.ensure(e - 1)
+    stop(e, 200)
 
 
 def payloads(line, rng):
@@ -256,10 +306,18 @@ def demodulate(line, data):
     cached_signs = None
     cached_factors = None
 
+    loads = set(line.loads)
     for index in range(line.length):
+        if index in loads:
+            aborts += len(fifo)
+            fifo.clear()
+            open_window = False
+            for window in completed:
+                if window["e"] < index <= window["e"] + FLAG_REACH_AFTER:
+                    window["load"] = True
         if index in line.pushes:
             fifo.append(line.pushes[index])
-        bits = line.sideband[index]
+        bits = line.seen(index)
         if bits & (FINISH | ABORT):
             assert open_window, f"end marker outside a window at {index}"
             desc = fifo.popleft()
@@ -274,6 +332,7 @@ def demodulate(line, data):
                     "e": index,
                     "start_at_end": bool(bits & START),
                     "next_first": bool(bits & START) and fifo[0]["first"] == 1,
+                    "load": False,
                 })
                 seq += 1
             else:
@@ -312,10 +371,10 @@ def window_flags(line, window):
     ovr = any(line.ovr[a:e])
     low = max(0, a - FLAG_REACH_BEFORE)
     high = min(line.length, e + FLAG_REACH_AFTER)
-    clip = any(line.sideband[k] & CLIP for k in range(low, high))
-    late_abort = any(line.sideband[k] & ABORT for k in range(e + 1, min(line.length, e + FLAG_REACH_AFTER + 1)))
+    clip = any(line.seen(k) & CLIP for k in range(low, high))
+    late_abort = any(line.seen(k) & ABORT for k in range(e + 1, min(line.length, e + FLAG_REACH_AFTER + 1)))
     reconfig = (window["desc"]["first"] == 1 or not window["start_at_end"] or window["next_first"]
-                or late_abort)
+                or late_abort or window["load"])
     return int(ovr) | (int(clip) << 1) | (int(reconfig) << 2)
 
 
@@ -348,10 +407,11 @@ def write_stimulus(path, line, data):
         index = 0
         while index < line.length:
             count = 1
-            if index not in line.pushes and line.sideband[index] == 0 and line.ovr[index] == 0:
+            if (index not in line.pushes and line.sideband[index] == 0 and line.ovr[index] == 0
+                    and line.control(index) == 0):
                 while (index + count < line.length and index + count not in line.pushes
                        and line.sideband[index + count] == 0 and line.ovr[index + count] == 0
-                       and data[index + count] is data[index]):
+                       and line.control(index + count) == 0 and data[index + count] is data[index]):
                     count += 1
             chan, signs = data[index]
             word = 0
@@ -363,7 +423,8 @@ def write_stimulus(path, line, data):
             else:
                 push = (f"1 {desc['phase']:x} {desc['epoch']:x} {desc['n']:x} {desc['timestamp']:x} "
                         f"{desc['sweep']:x} {desc['first']:x}")
-            out.write(f"{count} {line.sideband[index]:x} {line.ovr[index]:x} {push} {word:x} {signs:x}\n")
+            out.write(f"{count} {line.sideband[index]:x} {line.ovr[index]:x} {line.control(index):x} {push} "
+                      f"{word:x} {signs:x}\n")
             runs += 1
             index += count
     return runs
@@ -400,7 +461,8 @@ def main():
         short_len = 200 if args.tones < 1024 else 0
     line = build_scenario(args.tones, rng, args.saturation_len, short_len)
     data = payloads(line, rng)
-    print(f"gen_vectors: {line.length} demodulator indices, {len(line.pushes)} descriptors")
+    print(f"gen_vectors: {line.length} demodulator indices, {len(line.pushes)} descriptors, "
+          f"counter loads at {line.loads}")
 
     completed, aborts = demodulate(line, data)
     for window in completed:

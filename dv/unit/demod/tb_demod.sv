@@ -31,6 +31,8 @@ module tb_demod;
   refs_t                     refs;
   anly_out_t                 anly;
   desc_push_t                desc_push;
+  time_flush_t               flush;
+  logic                      discard_next;
   logic                      frame_ready;
   logic                      frame_take;
   rec_t                      rec;
@@ -77,7 +79,7 @@ module tb_demod;
       .refs           (refs),
       .anly           (anly),
       .desc_push      (desc_push),
-      .flush          ('0),
+      .flush          (flush),
       .frame_ready    (frame_ready),
       .frame_take     (frame_take),
       .rec            (rec),
@@ -171,9 +173,12 @@ module tb_demod;
   endtask
 
   // Present one channel sample for its two cycles
+  // A counter load is raised in the second cycle, and the discard follows in the first cycle of
+  // the next channel sample, as the time base drives them.
   task automatic drive_index(input logic parity, input sideband_t sideband, input logic ovr,
-                             input chan_word_t chan, input logic [2*TONES-1:0] signs,
-                             input logic push, input logic push_phase, input desc_t desc);
+                             input logic [1:0] control, input chan_word_t chan,
+                             input logic [2*TONES-1:0] signs, input logic push,
+                             input logic push_phase, input desc_t desc);
     for (int phase = 0; phase < 2; phase++) begin
       @(negedge clk);
       tick.count     = tick.count + TIME_BITS'(SAMPLES_PER_CYCLE);
@@ -185,7 +190,11 @@ module tb_demod;
       anly.ovr       = ovr;
       desc_push.push = push && (phase == int'(push_phase));
       desc_push.desc = desc;
+      flush.load     = control[0] && (phase == 1);
+      flush.discard  = discard_next && (phase == 0);
+      flush.hold     = control[1];
     end
+    discard_next = control[0];
   endtask
 
   // Stimulus
@@ -197,6 +206,7 @@ module tb_demod;
     longint index;
     logic [3:0] sideband;
     logic ovr;
+    logic [1:0] control;
     logic push;
     logic push_phase;
     logic [EPOCH_BITS-1:0] epoch;
@@ -220,6 +230,8 @@ module tb_demod;
     refs          = '0;
     anly          = '0;
     desc_push     = '0;
+    flush         = '0;
+    discard_next  = 1'b0;
     stimulus_done = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -232,10 +244,11 @@ module tb_demod;
     forever begin
       items = $fscanf(
           fd,
-          "%d %h %h %h %h %h %h %h %h %h %h %h",
+          "%d %h %h %h %h %h %h %h %h %h %h %h %h",
           count,
           sideband,
           ovr,
+          control,
           push,
           push_phase,
           epoch,
@@ -246,14 +259,14 @@ module tb_demod;
           chan,
           signs
       );
-      if (items != 12) break;
+      if (items != 13) break;
       desc = '{epoch: epoch, n: n, timestamp: timestamp, sweep: sweep, first: first};
       for (int k = 0; k < count; k++) begin
         if (index % longint'(PROGRESS_INDICES) == 0) begin
           $display("tb_demod: index %0d, cycle %0d, %0d frames checked, %0d drops, %0d aborts",
                    index, cycle, frames_done, drops_seen, aborts_seen);
         end
-        drive_index(index[0], sideband_t'(sideband), ovr, chan_word_t'(chan), signs,
+        drive_index(index[0], sideband_t'(sideband), ovr, control, chan_word_t'(chan), signs,
                     push && (k == 0), push_phase, desc);
         index++;
       end
@@ -268,7 +281,7 @@ module tb_demod;
 
     // Keep the time base running while the last frames drain
     forever begin
-      drive_index(index[0], '0, 1'b0, '0, '0, 1'b0, 1'b0, '0);
+      drive_index(index[0], '0, 1'b0, '0, '0, '0, 1'b0, 1'b0, '0);
       index++;
     end
   end
