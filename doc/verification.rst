@@ -479,6 +479,95 @@ A write that the case places outside every entry span is held to the frame the r
 
 The settings before the run are k = 2, s_m = 2, s_v = 2, W = 3 and R = 3 with substitution, and ``tready`` is high on a random 50% of cycles outside the stall. Noise of 4 LSB on the converter and repeated tone glitches on tones 10, 41 and 57 make every change show in the records. The last column is the frame that the rule gives and the run shows. In the run only that one switch sequence explains the 28 frames received.
 
+Unit testbenches
+----------------
+
+A unit testbench drives one unit, or a short chain of units, on its own ports. You run one with ``make unit-<name>``, which first runs ``dv/unit/<name>/gen_vectors.py`` to write the stimulus and the expected values into ``build/unit/<name>``, and then the simulator on ``dv/unit/<name>/files.f`` with the top module ``tb_<name>`` and ``+vectors`` pointing to that folder. A run prints its progress and ends with ``PASS tb_<name>``, or stops with a fatal error that names the first fault. The unit file lists do not define ``TBX_SMALL``, so a testbench built on ``CFG_BUILD`` runs the 1,024-tone configuration. The tone testbench is fixed at 64 tones, and the output-path and register testbenches run both builds side by side on one clock.
+
+The five generators below do not call ``dv/model``. Each holds its own model of the datapath sections that its unit implements, and the analysis and synthesis generators read the prototype from ``dv/model/prototype.txt``. The register testbench has no generator and computes its expected values itself.
+
+.. list-table:: Unit testbenches
+   :header-rows: 1
+
+   * - Target
+     - Units driven
+     - Reference
+     - Checks
+     - Length of a run
+   * - ``unit-tone``
+     - ``tbx_tone`` at 64 tones, and a separate ``tbx_cordic``
+     - the generator's model of the phase accumulator, CORDIC and reference delay
+     - all CORDIC angles, then in each cycle the lane values, the CORDIC input angle of each lane and the reference signs and sideband
+     - 65,536 angles, then 142,342 cycles
+   * - ``unit-synth``
+     - ``tbx_csum`` and ``tbx_synth`` at 1,024 tones, and ``tbx_fft16`` at 16-bit and 18-bit inputs
+     - the generator's model of the channel sum, transform and synthesis bank, and ``numpy.fft`` within a tolerance
+     - channel sums, csum and synth clip flags and events, each DAC and loopback word, transform outputs, and the prototype's response
+     - 344 generator indices, a 743-cycle run with two counter loads, and 200 transforms at each width
+   * - ``unit-anly``
+     - ``tbx_adcfe`` and ``tbx_anly``
+     - the generator's model of the front end, transform and analysis bank
+     - the 16 channel outputs, over-range flag and event, the DC estimate, and flatness over ±84 MHz
+     - six segments from reset, 2,502 cycles and 1,095 outputs
+   * - ``unit-demod``
+     - ``tbx_demod`` at 1,024 tones
+     - the generator's model of demodulation, window sequencing, descriptors, window flags and frames
+     - each record of each frame (header, I, Q, flags, first and last), and the drop, abort and saturation events
+     - 91,060 demodulator indices (183,468 cycles), 24 windows and 22 frames
+   * - ``unit-pkt``
+     - ``tbx_qmon``, disabled, in front of ``tbx_pkt``, both builds
+     - frames packed with Python's ``struct`` and ``zlib.crc32``
+     - the stream beat by beat, the take handshake, records through the monitor, whole-frame drops and latency
+     - 32 frames at 64 tones and 24 at 1,024, 44,157 cycles
+   * - ``unit-regs``
+     - ``tbx_regs`` and ``tbx_time``, both builds
+     - values computed in the testbench from the interface chapter
+     - register accesses and error bits, counters, table, staging, markers, descriptors, time base, settings landings and sweep
+     - 140,296 cycles
+
+Tone
+~~~~
+
+After the CORDIC sweep the testbench stages two tone sets, lands N = 1,024 and then N = 1,040, restarts 333 channel samples into a window and stops. It then writes the shortest and the longest reference delay (28 and 255) while idle, starts and stops windows after each, and ends with a whole window at N = 65,520 in which four tones are enabled. Finish, start and abort markers and both clip inputs are random, so the sideband carries all four bits. The angles are read from inside the lanes. A tone's reference signs are compared only once its first window has started. The sideband is not compared for generator indices from 7 before to 1 after the reset or a delay write, and the whole reference word is not compared in the 2 channel samples after a delay write, because where the cut falls depends on the write latency of the delay line. The counter is never loaded, and there is no reset in mid-traffic.
+
+Synthesis
+~~~~~~~~~
+
+The lane values run through stretches of random tones with random amplitude, enable and headroom, the full 13-bit lane range with both rails, a single tone in channel 5, all tones in phase at each headroom from 0 to 7, the upper half of the tones alone, strong channels in phase that overload the bank, and zeros to flush it. That gives 38 csum and 97 synth clip events, and each clipped index must raise one event. After a second reset the testbench replays a 743-cycle run cycle by cycle with counter loads at cycles 239 and 461. The first load moves the channel-sample phase and the second keeps it and moves the parity. Each load meets clipped indices on both sides of its last counting cycle while the lanes still carry clipping samples of the old phase, and the DAC port must drive zero and count no clip until the time base settles again. The testbench also computes the response of the RTL coefficient package and fails above 0.1 dB of flatness over ±84 MHz or below 60 dB of rejection beyond ±141 MHz (0.0433 dB and 79.93 dB are measured). The generator also writes a 64-tone set, which the run does not use.
+
+Front end and analysis bank
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each segment starts from a reset during which the converter words are unknown, all over-range bits are set and the settings are random. The segments are:
+
+* random full-scale input, with both rails reached in even and odd channels
+* five tones with a DC offset and noise, while the DC shift changes, the estimate is frozen and DC removal is turned off for a while, and the I/Q correction is turned on, changed once and turned off
+* digital loopback with 20% of the over-range bits set, which must be ignored
+* the summed input, with spikes that saturate the sum
+* over-range bits on the first and last samples of an output's support, a single saturating sum, and over-range just before the next reset
+* a sweep of 31 offsets across ±84 MHz in channels 0, 4, 8 and 12 together
+
+The over-range event is compared 2 cycles after its samples and the DC estimate 3 channel samples late, because the datapath chapter leaves the timing of these outputs open. The first 16 outputs after each reset, whose support reaches back before the reset, are only checked for a clear flag. The reported flatness is the worst of the four swept channels (0.0424 dB against the 0.1 dB limit). The time base never loads the counter.
+
+Demodulators
+~~~~~~~~~~~~
+
+Each flag edge is placed where nothing else sets the same flag, so that an error of one index in any reach changes a frame. Clip bits sit on the edge of each reach and one index outside it (40 indices before the window and 36 after), restarts fall at e + 36 and e + 37, and over-range marks the last index of one window and the first of the next. The run also has back-to-back restarts, a stop with a start at the next index, a window of 34,000 indices of large inputs that saturates 768 tones, and a window that ends as the sums cross full scale, so that some tones saturate only at its last index. Three counter loads follow, 1, 36 and 37 indices after a boundary, each with a clip and a finish in the held sideband that must change nothing.
+
+The testbench takes a frame at once, after up to 700 cycles, in the cycle in which the next window completes (three times, found from a strobe inside the unit), or not at all (twice, and each must give a drop event). A frame's first record must leave within 8 cycles of its take and the rest must follow without a gap, and no frame may wait at the end. The generator adds a stretch of short windows only below 1,024 tones, so ``make unit-demod`` does not run it. There is no reset in mid-traffic.
+
+Output path
+~~~~~~~~~~~
+
+The testbench stands in for the demodulators. It offers a frame at a fixed period and sends the frame's records after each take, one a cycle, after a random wait of 0 to 7 cycles. Header and record fields mix zero, all ones, the sign bit alone and the largest positive value with random values. Each build runs four frames with ``tready`` high, then 50% random ``tready`` (12 frames at 64 tones, 5 at 1,024), then a stall over 6 windows, then a reset at the middle beat of a frame, and 3 frames after it. The stall must drop whole frames, take at most one, and account for each of its windows. A frame's last beat must come within 3,000 cycles of its offer, and the run reports at most 110 cycles at 64 tones and 1,262 at 1,024. The monitor's settings are all zero, so it only has to pass each record on 10 cycles later with its flags reduced to the saturation bit and the window flags. Its statistics are left to ``unit-qmon``.
+
+Registers and time base
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each build runs twelve tests in order, most of them from a fresh reset: reset values, reads and writes, rejected requests, counters, the tone table, staging passes (four at 64 tones, two at 1,024), window sequencing, the carry of the sample counter, settings while windows run, a sweep of three steps with the return action, sweep stops with a late step, and the PPS page. An access held across reset must complete in cycle 0, and the reset-value, table, staging and sequencing tests begin with one. A checker follows the counter, the channel-sample phase and parity, the markers and descriptors, the staging writes, the headroom and the front-end settings in each cycle, and keeps its own copy of the lane registers, so landings are compared with the table words split for the new N.
+
+Two tests write inside the design. The counter test sets a counter near its top to reach saturation, and the carry test moves the low half of the sample counter close to its wrap with the time base's assertions off for that step. The ``pps`` input stays low, so the qualifier, armed starts and counter loads are left to the top-level PPS cases. The monitor page is not accessed, the time base's flush output is not compared, and ``DC_RE`` and ``DC_IM`` read a fixed status input.
+
 Quality monitor unit
 --------------------
 
