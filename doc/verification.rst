@@ -128,7 +128,7 @@ with the rotor (r_re, r_im) in units of 2^-15. The model and the testbench use t
      - round(32768 x ``decay`` x (cos, sin) of the rotor angle)
    * - ``length``
      - optional number of samples
-     - by default the smallest k with ``amplitude`` x ``decay``^k below 0.5, plus one
+     - by default the smallest k with ``amplitude`` x ``decay`` to the power k below 0.5, plus one
    * - ``repeat``, ``every``
      - optional, the same glitch ``repeat`` times, ``every`` cycles apart (a lasting level shift when ``every`` is 2N)
      - one line per copy
