@@ -451,6 +451,8 @@ module tb_regs_env
       check(waits < 20000, $sformatf("access to 0x%04h never completed", address));
       step();
     end
+    check(!$isunknown({apb_rsp.prdata, apb_rsp.pslverr}),
+          $sformatf("access to 0x%04h completed with unknown data or error", address));
     rdata      = apb_rsp.prdata;
     error      = apb_rsp.pslverr;
     done_cycle = cyc;
@@ -577,6 +579,7 @@ module tb_regs_env
     @(negedge clk);
     check(cyc == 0, "first cycle after reset");
     check(apb_rsp.pready === 1'b1, "access in the first cycle after reset");
+    check(!$isunknown({apb_rsp.prdata, apb_rsp.pslverr}), "unknown data or error in the first cycle after reset");
     rdata = apb_rsp.prdata;
     error = apb_rsp.pslverr;
     step();
