@@ -37,7 +37,7 @@ The routed netlist of the whole block is the top module of the synthesized netli
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-The figures below were taken on commit ``6c99c09`` on a machine of 8 cores shared with other jobs, with ``FLOW_THREADS=4``. The two builds were synthesized at the same time. The layout of the units started as soon as the 64-tone netlist was written, so ``make synth-product`` and then ``make equivalence-synth`` ran beside it, and the gate-level runs ran beside ``make equivalence-routed``. The whole rerun took 24 minutes. Plan about 40 minutes on a busier machine.
+The figures below were taken on commit ``ef42e9a``, whose RTL, constraints and flow are those of release 1.0, on a machine of 8 cores shared with other jobs (simulations and proofs), with ``FLOW_THREADS=4``. The steps ran one after another, except the layout, which ran two units at a time. The whole rerun took 47 minutes. Peak memory was not recorded for the joined timing, equivalence and gate-level steps in this run, and the figures given for them are those of the previous rerun on ``6c99c09``.
 
 .. list-table::
    :header-rows: 1
@@ -45,35 +45,32 @@ The figures below were taken on commit ``6c99c09`` on a machine of 8 cores share
    * - Step
      - Wall time
      - Peak memory
-   * - ``make synth-small``
-     - 1.2 min
-     - 2.5 GB
-   * - ``make synth-product``
-     - 10.2 min
-     - 5.8 GB
+   * - ``make synth``, both builds
+     - 9.7 min
+     - 5.7 GB (1,024 tones), 2.6 GB (64 tones)
    * - ``make pnr``, two units at a time
-     - 14.2 min
+     - 15.8 min
      - 1.6 GB for each unit
    * - ``make pnr-tbx_synth``, the longest unit
-     - 5.0 min
+     - 7.3 min
      - 1.6 GB
    * - ``make pnr-joined``
-     - 0.3 min
+     - 0.4 min
      - 2.9 GB
    * - ``make equivalence-synth``
-     - 6.8 min
+     - 9.6 min
      - 10.5 GB
    * - ``make equivalence-routed``
-     - 5.9 min
+     - 8.5 min
      - 10.5 GB
    * - ``make gate-sim``, ``make gate-sim-routed``
-     - 0.6 and 0.4 min
+     - 0.6 and 0.6 min
      - 0.9 and 1.0 GB
 
 Layout unit by unit
 -------------------
 
-The 64-tone netlist has 373,703 cells (``make synth-small`` on ``6c99c09``), which is far past the 40,000 cells up to which a block is laid out whole. Every unit of ``tbx_top`` is therefore laid out on its own from one configuration and one constraint file. The constraints budget each unit's ports as they do the block's, with 600 ps maximum and 50 ps minimum delays on every data port. ``tbx_qmon``, ``tbx_tone``, ``tbx_demod``, ``tbx_anly`` and ``tbx_synth`` are larger than 40,000 cells after layout (``make pnr`` on ``6c99c09``), and they were routed whole.
+The 64-tone netlist has 373,703 cells (``make synth-small`` on ``ef42e9a``), which is far past the 40,000 cells up to which a block is laid out whole. Every unit of ``tbx_top`` is therefore laid out on its own from one configuration and one constraint file. The constraints budget each unit's ports as they do the block's, with 600 ps maximum and 50 ps minimum delays on every data port. ``tbx_qmon``, ``tbx_tone``, ``tbx_demod``, ``tbx_anly`` and ``tbx_synth`` are larger than 40,000 cells after layout (``make pnr`` on ``6c99c09``), and they were routed whole.
 
 Note the following settings of ``syn/config.mk`` and ``syn/constraints.sdc``:
 
@@ -100,7 +97,7 @@ Joined timing
    * - ``all_setup_<corner>.rpt``, ``all_hold_<corner>.rpt``
      - every path, inside the units too
 
-Paths between units are thus timed with the real clock arrival in both units and the extracted wires on both sides, rather than against the port budgets. The joined view has two limits. No top-level layout exists, so a net between two units has no wire between their pins, and the timer does not join the receiving unit's wire to the driver (1,062 drivers of such nets are annotated only in part in ``make pnr-joined`` on ``6c99c09``). The clock reaches every unit's tree from the ``clk`` port at once, with no top-level tree and no wire to the unit's clock pin.
+Paths between units are thus timed with the real clock arrival in both units and the extracted wires on both sides, rather than against the port budgets. The joined view has two limits. No top-level layout exists, so a net between two units has no wire between their pins, and the timer does not join the receiving unit's wire to the driver (1,062 drivers of such nets are annotated only in part in ``make pnr-joined`` on ``ef42e9a``). The clock reaches every unit's tree from the ``clk`` port at once, with no top-level tree and no wire to the unit's clock pin.
 
 The synchronized reset is constrained in the units because the removal of the clears is otherwise timed nowhere. In ``make pnr-joined`` on commit ``700693d``, with ``rst_n`` a false path in every unit, the reset release from ``u_reset_sync``, whose own clock tree is 17 ps long, reached the clears of ``tbx_tone`` and ``tbx_anly``, whose trees are up to 240 ps long, too soon after their clock edge. The removal checks failed by up to 85.9 ps at WC and 83.5 ps at BC.
 
@@ -117,7 +114,7 @@ Equivalence settings
      - Reason
    * - Register matching
      - Free, with each power-up of the netlist acting as one of the RTL
-     - Synthesis turns 1,645 register bits that hold constants into constants (``make synth-small`` on ``6c99c09``), so the registers cannot be paired one to one.
+     - Synthesis turns 1,645 register bits that hold constants into constants (``make synth-small`` on ``ef42e9a``), so the registers cannot be paired one to one.
    * - Unknown values of the reference
      - May take any value
      - The reference holds x in a memory read and in a constant (``in/ref.findings``), which synthesis may resolve to any value.
@@ -139,7 +136,7 @@ The glitch rule was tried twice more on the synthesized netlist of commit ``7006
 Results
 -------
 
-Every figure below was measured on commit ``6c99c09``, which holds the current design and the flow of this chapter, unless it names another commit. Synthesis was started on its parent ``bb25c75``, which differs from it only in the layout settings of ``syn/``.
+Every figure below was measured on commit ``ef42e9a``, whose RTL, constraints and flow are those of release 1.0, unless it names another commit. The figures of the hand timing of single paths were taken on ``6c99c09``, which differs from ``ef42e9a`` only in one flop of ``tbx_time``, and were not repeated.
 
 Synthesis, measured by ``make synth-product`` and ``make synth-small`` at the slow corner. The slack of the timing report is taken with ideal clocks and wires estimated by fan-out before any repair. The synthesis log also gives the slack by its own estimate of the layout (wires, clock tree and port buffers).
 
@@ -159,18 +156,18 @@ Synthesis, measured by ``make synth-product`` and ``make synth-small`` at the sl
      - 333,020.4
      - +85.6 ps
      - 0 ps
-     - ``make synth-product`` on ``6c99c09``
+     - ``make synth-product`` on ``ef42e9a``
    * - 64 tones
      - 373,703
      - 95,079
      - 61,872.1
      - +35.7 ps
      - +41 ps
-     - ``make synth-small`` on ``6c99c09``
+     - ``make synth-small`` on ``ef42e9a``
 
 The target is no negative slack in the timing report at 450 MHz, and both builds meet it. The worst path of the 1,024-tone build runs inside the queue monitor, from ``u_qmon.g_part[1].var_q[6][2]`` to ``u_qmon.g_part[1].update_low_7[25]``. The worst path of the 64-tone build runs from ``u_regs/psel_q`` to ``prdata[4]``, an output that the constraints give a 600 ps output delay. Note that the layout estimate of the 1,024-tone build meets the clock with nothing to spare, on a path from ``u_adcfe.first_q[10]`` into the products of ``u_anly``. That build is not laid out, and the estimate is not a target.
 
-Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` on ``6c99c09``. Cells are the standard cells after layout, with tap and tie cells but without fill cells. Slacks are in picoseconds after detailed routing, with parasitics extracted from the routed wires, and include the recovery and removal checks of the clears.
+Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` on ``ef42e9a``. Cells are the standard cells after layout, with tap and tie cells but without fill cells. Slacks are in picoseconds after detailed routing, with parasitics extracted from the routed wires, and include the recovery and removal checks of the clears.
 
 .. list-table::
    :header-rows: 1
@@ -203,14 +200,14 @@ Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` o
      - 1,125.9
      - 4.2
    * - ``tbx_time``
-     - 7,658
+     - 7,685
      - 0
-     - 7,581 of 7,581
+     - 7,607 of 7,607
      - 0
-     - 295.6
-     - 52.2
-     - 973.4
-     - 5.6
+     - 421.2
+     - 55.4
+     - 1,028.5
+     - 6.4
    * - ``tbx_csum``
      - 17,958
      - 0
@@ -286,7 +283,7 @@ Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary`` o
 
 Every unit is fully routed with no router DRC violation, and every unit meets setup and hold at both corners. The worst setup paths of ``tbx_anly`` (10.3 ps, from ``in[23]``), ``tbx_regs`` (96.7 ps, ``time_rsp`` to ``apb_rsp``) and ``tbx_demod`` (124.4 ps, from ``refs``) start at a port, so they are set by the 600 ps port budgets rather than by the logic inside the unit. The joined timing below gives the real paths through those ports far more slack.
 
-Joined timing, measured by ``make pnr-joined`` on ``6c99c09``, on the layouts above. Slacks are in picoseconds.
+Joined timing, measured by ``make pnr-joined`` on ``ef42e9a``, on the layouts above. Slacks are in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -298,14 +295,14 @@ Joined timing, measured by ``make pnr-joined`` on ``6c99c09``, on the layouts ab
      - Hold BC
    * - Across a unit border
      - 252.8
-     - 82.0
+     - 94.3
      - 927.4
-     - 24.6
+     - 31.0
    * - Between two units' registers
      - 303.5
-     - 230.5
+     - 260.2
      - 1,281.7
-     - 70.8
+     - 88.3
    * - All paths
      - 252.8
      - 48.6
@@ -318,7 +315,7 @@ On commit ``a0be833``, with hold repaired to 0 ps in every unit, ``make pnr-join
 
 The joined run keeps its treatment of such inputs. Instead, hold in ``tbx_synth`` is now repaired to a 30 ps margin, which covers the 21.7 ps loss and leaves room for the change after routing. In ``make pnr-joined`` on ``6c99c09`` the same path meets hold at BC by 9.4 ps, with a hold buffer added before the register, and the worst hold slack at a register's data input inside ``u_synth`` is 4.6 ps at BC and 65.5 ps at WC (``u_fft16.g_twiddle[3].g_point[2].g_multiply.high_ir[21]``), against 24.0 ps at BC when the unit is timed alone. The margin costs 21,482 cells in ``tbx_synth`` (123,071 on ``a0be833``, 144,553 now), and its setup slack did not drop. The figures of that path and of ``u_synth`` were timed by hand with ``report_checks`` after ``syn/joined_timing.tcl``, on the design and parasitics of ``make pnr-joined`` on ``6c99c09`` (excerpts in ``tools/logs/pnr.txt``).
 
-Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-routed`` on ``6c99c09``:
+Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-routed`` on ``ef42e9a``:
 
 .. list-table::
    :header-rows: 1
@@ -333,7 +330,7 @@ Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-
      - Equivalent (exit 0), 18 macros compared at their pins
      - 5.9 min
 
-Gate-level run, measured by ``make gate-sim`` and ``make gate-sim-routed`` on ``6c99c09``:
+Gate-level run, measured by ``make gate-sim`` and ``make gate-sim-routed`` on ``ef42e9a``:
 
 .. list-table::
    :header-rows: 1

@@ -73,7 +73,7 @@ Every figure below was measured on the current design by the make target named b
 | Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 41 faults: 35 caught, 4 proved equivalent, 2 waived; `make mutant-proofs` proves all 4 again (4 passed, 0 failed) | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 1,024 tones (1,753,080 cells) +85.6 ps, 64 tones (373,703 cells) +35.7 ps | `make synth` |
 | Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC) | `make pnr` |
-| Joined timing of the routed units | no negative setup or hold slack | met: worst setup 252.8 ps (WC), worst hold 1.2 ps (BC, inside `tbx_anly`); across unit borders 252.8 ps setup and 24.6 ps hold | `make pnr-joined` |
+| Joined timing of the routed units | no negative setup or hold slack | met: worst setup 252.8 ps (WC), worst hold 1.2 ps (BC, inside `tbx_anly`); across unit borders 252.8 ps setup and 31.0 ps hold | `make pnr-joined` |
 | Equivalence and gate-level run, 64 tones | synthesized and routed netlists equal to the RTL; one case passes on each, every control output known after reset | both netlists equivalent, 18 macros compared at their pins; `loopback_basic` passes on both, 0 of 26,000 DAC words differ, no control output unknown in 26,015 cycles | `make equivalence gate-sim gate-sim-routed` |
 
 ## Known issues
