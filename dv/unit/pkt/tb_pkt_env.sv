@@ -219,8 +219,8 @@ module tb_pkt_env
     beat_t expected;
 
     if (!rst_n) begin
-      if (axis.tvalid) begin
-        $fatal(1, "tb_pkt[%0d]: tvalid high in reset", TONES);
+      if (axis.tvalid !== 1'b0) begin
+        $fatal(1, "tb_pkt[%0d]: tvalid %b in reset", TONES, axis.tvalid);
       end
       if (taken.size() != 0) begin
         lost_in_reset += taken.size();
@@ -232,8 +232,12 @@ module tb_pkt_env
       return;
     end
 
+    if ($isunknown({axis.tvalid, frame_event})) begin
+      $fatal(1, "tb_pkt[%0d]: tvalid %b, frame event %b", TONES, axis.tvalid, frame_event);
+    end
+
     if (was_stalled) begin
-      if (!axis.tvalid || axis.tdata != stalled_data || axis.tlast != stalled_last) begin
+      if (!axis.tvalid || axis.tdata !== stalled_data || axis.tlast !== stalled_last) begin
         $fatal(1, "tb_pkt[%0d]: beat changed under backpressure", TONES);
       end
     end
@@ -249,15 +253,15 @@ module tb_pkt_env
       if (taken.size() == 0) begin
         $fatal(1, "tb_pkt[%0d]: beat with no frame taken", TONES);
       end
-      if (axis.tkeep != '1) begin
+      if (axis.tkeep !== '1) begin
         $fatal(1, "tb_pkt[%0d]: tkeep %h", TONES, axis.tkeep);
       end
       expected = expect_beat[taken[0]*FRAME_BEATS+beat_index];
-      if (axis.tdata != expected) begin
+      if (axis.tdata !== expected) begin
         $fatal(1, "tb_pkt[%0d]: frame %0d beat %0d is %h, expected %h", TONES, taken[0],
                beat_index, axis.tdata, expected);
       end
-      if (axis.tlast != (beat_index == FRAME_BEATS - 1)) begin
+      if (axis.tlast !== (beat_index == FRAME_BEATS - 1)) begin
         $fatal(1, "tb_pkt[%0d]: tlast %0b on beat %0d of frame %0d", TONES, axis.tlast, beat_index,
                taken[0]);
       end
@@ -281,6 +285,9 @@ module tb_pkt_env
     if (!rst_n) begin
       return;
     end
+    if ($isunknown(qmon_rec.valid)) begin
+      $fatal(1, "tb_pkt[%0d]: monitor record valid unknown", TONES);
+    end
     if (qmon_rec.valid) begin
       if (qmon_expect.size() < QMON_LATENCY) begin
         $fatal(1, "tb_pkt[%0d]: monitor record came early", TONES);
@@ -290,7 +297,7 @@ module tb_pkt_env
         $fatal(1, "tb_pkt[%0d]: monitor record from nowhere", TONES);
       end
       expected.flags = {4'b0000, expected.flags[FLAG_SATURATED], expected.hdr.win_flags[2:0]};
-      if (qmon_rec != expected) begin
+      if (qmon_rec !== expected) begin
         $fatal(1, "tb_pkt[%0d]: monitor gave %h, expected %h", TONES, qmon_rec, expected);
       end
       records_checked++;
