@@ -1,0 +1,1 @@
+M94.eqy
