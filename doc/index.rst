@@ -1,7 +1,7 @@
 Tabuaeran-FMUX
 ==============
 
-Tabuaeran-FMUX is the readout engine for one feedline of superconducting resonators. It drives up to 1,024 excitation tones into the feedline through a 16-channel synthesis filter bank, takes the returning signal through the matching analysis bank, and demodulates every tone with the sign bits of its own generator. Once per window of N channel samples it sends one frame with the I and Q sums and a flag byte of every tone, protected by a CRC-32, on AXI4-Stream. You control it over APB4.
+Tabuaeran-FMUX is the readout engine for one feedline of superconducting resonators. It drives up to 1,024 excitation tones into the feedline through a 16-channel synthesis filter bank, takes the returning signal through the matching analysis bank, and demodulates every tone with the sign bits of its own generator. Once per window of N channel samples it sends one frame with the I and Q sums and a flag byte of every tone, protected by a CRC-32, on AXI4-Stream. You control it over APB4, and a PPS input starts several chips on the same converter sample.
 
 .. toctree::
    :maxdepth: 1
@@ -18,8 +18,8 @@ Block diagram
 
 ::
 
-   APB4 --> tbx_regs (registers, tone table, staging) ------------+
-            tbx_time (sample counter, window sequencer) ---+       |
+   APB4 --> tbx_regs (registers, tone table, staging, sweep) -----+
+   PPS  --> tbx_time (sample counter, PPS, window sequencer) +     |
                                                            v       v
    tbx_tone --> tbx_csum --> tbx_synth --+--> DAC port
       |                                  | loopback tap
@@ -29,7 +29,7 @@ Block diagram
    tbx_demod <-------------------------------------------+
       | double-buffered result buffer
       v
-   tbx_qmon --> tbx_pkt (frame, CRC-32, one-frame FIFO) --> AXI4-Stream
+   tbx_qmon (running mean and variance, k-sigma flags) --> tbx_pkt (frame, CRC-32, one-frame FIFO) --> AXI4-Stream
 
 Everything runs on one 450 MHz clock. The converters run at 1.8 GS/s, so the DAC and ADC ports carry four complex 16-bit samples every cycle. The 16 channels are 112.5 MHz apart and are sampled at 225 MS/s, which is twice their spacing, so a channel sample lasts two cycles and every tone lane serves two tones.
 
@@ -54,13 +54,13 @@ Units
    * - ``tbx_demod``
      - sign demodulators, saturating window accumulators, result buffer, descriptors, window flags, frame drops
    * - ``tbx_qmon``
-     - flag merge of every tone record
+     - per-tone running mean and variance in SRAM, k-sigma glitch decision, substitution by the mean, glitch counter, and the flag merge of every tone record
    * - ``tbx_pkt``
      - frame assembly, CRC-32, one-frame FIFO, AXI4-Stream master
    * - ``tbx_regs``
-     - APB4 registers, two-bank tone table, clear pass, commit and staging pass
+     - APB4 registers, two-bank tone table, clear pass, commit and staging pass, sweep sequencer, held headroom and front-end settings, monitor and PPS register pages
    * - ``tbx_time``
-     - sample counter, time base, window sequencer, landings, epoch, descriptors
+     - sample counter, time base, PPS qualifier and armed start, window sequencer, landings, epoch, descriptors
 
 The design is parameterized by one configuration struct, ``tbx_pkg::cfg_t``. The product build has 1,024 tones and the reduced build, which the layout flow uses, has 64. The file lists ``rtl/tbx.f`` and ``rtl/tbx_small.f`` select them.
 
@@ -68,3 +68,8 @@ Heritage
 --------
 
 The design follows the FPGA readout described in "CONCERTO: Optimization of readout electronics" in four points. Each tone's generator also supplies its demodulation reference (section Overview of MKIDs array instrumentation chain). The phase accumulator's modulus equals the averaging window, which removes the spurs that mismatched periods caused (section Spurs). The CORDIC uses three iterations and 6-bit outputs (section CORDIC, Bit-Width and Iteration Optimization). The demodulators use only the sign bits of the reference, with no multipliers (section DDC). The board, bands and rates of that readout are not reused.
+
+Release
+-------
+
+This guide describes release 1.0 (RELEASE_DATE). The release contains the RTL of both builds and the register header ``sw/tbx_regs.h``, this guide, the reference model, testbenches, proofs and seeded faults in ``dv/``, and the synthesis, layout, equivalence and gate-level flow in ``syn/`` and ``tools/``. The README gives the results measured on it and the known issues that remain.

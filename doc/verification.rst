@@ -713,7 +713,9 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds one-line faults in the RTL. ``scripts/draw_mutants.py`` draws their lines with ``shuf`` from every unit, splits them between control and datapath lines by keyword, and gives each line the first operator of a fixed list that applies (an inverted comparison, a loosened or tightened bound, a swapped logic or arithmetic operator, a flipped constant or a removed negation). The table was committed before any run. ``make mutants`` applies each fault to a copy of the tree, checks that both builds still compile, and runs the fault's test, which must fail. A fault that the compiler refuses does not count and leaves the table, and later draws only add rows.
 
-The first draw had 30 rows. Four of them did not compile (three part-selects and one index moved outside their arrays) and left the table, and four further draws added six rows, which made 32. When the timing work rewrote two of their lines (M16 in ``tbx_demod_acc``, M23 in ``tbx_adcfe``), those rows left the table because their lines are gone, and so did M14 when the settle counter of ``tbx_synth`` moved into the time base. ``scripts/follow_mutants.py`` moves the line numbers of the other rows along with edits, and rows whose lines moved into ``tbx_table`` and ``tbx_counters`` follow them there. Three later draws (``--since``) added four rows each on lines that the monitor, PPS and sweep work added, half on control lines, each with a test of its feature (``unit-qmon``, ``cases-monitor``, ``cases-pps``, ``cases-sweep`` and ``cases-settings`` run every top-level case of a feature). Two of them needed another test: M43, a sequencer line that only the sweep counts, runs ``cases-sweep``, and M41, a reset value of the stop count, runs ``case-start_early_status``, which was written for it. The table holds 41 faults, 22 on control lines and 19 on datapath lines.
+The first draw had 30 rows. Four of them did not compile (three part-selects and one index moved outside their arrays) and left the table, and four further draws added six rows, which made 32. When the timing work rewrote two of their lines (M16 in ``tbx_demod_acc``, M23 in ``tbx_adcfe``), those rows left the table because their lines are gone, and so did M14 when the settle counter of ``tbx_synth`` moved into the time base. ``scripts/follow_mutants.py`` moves the line numbers of the other rows along with edits, and rows whose lines moved into ``tbx_table`` and ``tbx_counters`` follow them there. Three later draws (``--since``) added four rows each on lines that the monitor, PPS and sweep work added, half on control lines, each with a test of its feature (``unit-qmon``, ``cases-monitor``, ``cases-pps``, ``cases-sweep`` and ``cases-settings`` run every top-level case of a feature). Two of them needed another test: M43, a sequencer line that only the sweep counts, runs ``cases-sweep``, and M41, a reset value of the stop count, runs ``case-start_early_status``, which was written for it. These 41 rows hold 22 faults on control lines and 19 on datapath lines.
+
+The last draw gave every RTL file over 150 lines at least three rows, on lines that no earlier draw had reached. It drew each file on its own, with the test of the unit that holds the file, and ``unit-ram`` was written for the RAM wrapper's rows, whose macro shapes a 64-tone case cannot tell apart. Eleven of its faults did not compile. Their lines are listed with the compiler's message in ``dv/mutants/refused.tsv``, which later draws skip, and a replacement was drawn from the same file. The replacements were drawn as control lines at first, so eight more rows were drawn from datapath lines of the files whose new rows were mostly control. Two files stay short of three rows. ``tbx_top`` only connects the units and has one line to which an operator of the list applies, and the one drawable line of ``tbx_pkg``, in a function, did not compile, so that file has no row. The last draw added 47 rows, 25 on control lines and 22 on datapath lines, and the table holds 88 faults, 47 on control lines and 41 on datapath lines.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -721,9 +723,9 @@ The first draw had 30 rows. Four of them did not compile (three part-selects and
    * - Outcome
      - Faults
    * - caught by its test
-     - 36
+     - 70
    * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
-     - 4 (M04, M12, M34, M45)
+     - 16 (M04, M12, M34, M45, M50, M52, M57, M62, M68, M84, M85, M92, M94, M103, M105, M106)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
 

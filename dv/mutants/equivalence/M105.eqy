@@ -13,7 +13,8 @@ depth 2
 # The mutated read decode only changes the PPS page's read data in cycles without an access to
 # the page, which the register file never passes to prdata. The page's read flag and response and
 # the register file's read data are left unmatched, so that the proof of prdata sees them together
-# with the completion that gates them.
+# with the completion that gates them. The page request, the access and the completion are left
+# unmatched too, so that the proof sees that a completed read of the page is an access to it.
 [match tbx_regs]
 gold-nomatch u_pps_regs.read
 gate-nomatch u_pps_regs.read
@@ -23,3 +24,11 @@ gold-nomatch pps_page_rsp*
 gate-nomatch pps_page_rsp*
 gold-nomatch rdata
 gate-nomatch rdata
+gold-nomatch access
+gate-nomatch access
+gold-nomatch complete
+gate-nomatch complete
+gold-nomatch pps_page_req*
+gate-nomatch pps_page_req*
+gold-nomatch u_pps_regs.req*
+gate-nomatch u_pps_regs.req*
