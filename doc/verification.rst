@@ -729,7 +729,17 @@ The last draw gave every RTL file over 150 lines at least three rows, on lines t
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
 
-``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, one after another with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. It takes about 20 minutes, so it runs before a release and not in CI. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, one after another with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. It takes about two and a half hours, most of it in the proofs of M04, M52, M84 and M85, so it runs before a release and not in CI. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+
+The survivors of the last draw change a reset value, drop bits in an assignment narrower than the slice, run a loop one index past an array, read an unused table entry, or change read data that is never passed on, and each is proved as M04 or M45 is. The miters rest on facts that the tools do not check, which matter when you change these units:
+
+* M57 replaces the descriptor FIFO, the accumulators and the result buffer of ``tbx_demod`` with outputs that are assumed equal in both copies while their inputs have matched. This holds because every output of those units comes from a flop.
+* M62 drives ``frame_ready`` from a flop that is low in reset and in the first cycle after it, as the bank states of ``tbx_demod`` make it.
+* M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output. M85 also assumes that a landing follows a staging write of every tone since reset, which the staging pass guarantees.
+* M52 is proved by eqy with the parity stages and the transform's valid pipe unmatched and an induction nine cycles deep, which covers every cycle from the ninth after reset on. The base case of eqy did not show a reset-value difference on a trial fault (the reset value of ``ovr_q``, which the proof left undecided), so the first nine cycles rest on the valid pipe being cleared by reset.
+* The miters are proved at 64 tones, and the register file's proofs (M12, M105) at its default configuration, the product build.
+
+Each miter was run on a copy with a real fault and does not pass there: M57 fails its base case with the fault of M56, M62 with a take flag that never grants, M84 and M85 fail their induction step with a run flag held high and an inverted group match. The eqy configurations of M68, M94 and M103 fail on a copy with a real fault in the same line or unit. M106 uses the configuration of M94.
 
 Continuous integration
 ----------------------

@@ -13,8 +13,9 @@ depth 2
 # The mutated read decode only changes the PPS page's read data in cycles without an access to
 # the page, which the register file never passes to prdata. The page's read flag and response and
 # the register file's read data are left unmatched, so that the proof of prdata sees them together
-# with the completion that gates them. The page request, the access and the completion are left
-# unmatched too, so that the proof sees that a completed read of the page is an access to it.
+# with the completion that gates them. The page and table requests, which carry the access, the
+# access and the completion are left unmatched too, so that the proof sees that a completed read
+# of the page is an access to it.
 [match tbx_regs]
 gold-nomatch u_pps_regs.read
 gate-nomatch u_pps_regs.read
@@ -32,3 +33,17 @@ gold-nomatch pps_page_req*
 gate-nomatch pps_page_req*
 gold-nomatch u_pps_regs.req*
 gate-nomatch u_pps_regs.req*
+
+# Prove the read data and the ready of the response in one partition, because the ready carries
+# the completion that gates the data.
+gold-nomatch u_table.req*
+gate-nomatch u_table.req*
+gold-nomatch u_mon_regs.req*
+gate-nomatch u_mon_regs.req*
+gold-nomatch mon_page_req*
+gate-nomatch mon_page_req*
+gold-nomatch table_req*
+gate-nomatch table_req*
+
+[collect tbx_regs]
+join apb_rsp

@@ -19,7 +19,7 @@ Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of sup
 
 ## Release 1.0
 
-Release 1.0 (RELEASE_DATE) contains:
+Release 1.0 (2026-12-21) contains:
 
 - the RTL of the 1,024-tone product build and the 64-tone reduced build (`rtl/tbx.f`, `rtl/tbx_small.f`) and the register header `sw/tbx_regs.h`
 - the user guide in `doc/`
@@ -81,7 +81,7 @@ Every figure below was measured on the current design by the make target named b
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
 | RTL coverage | 90% of lines and branches, every cover point | 99.5% of lines, 98.7% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values | `make coverage` |
 | Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 12 of 12 pass, the longest in 85 s on an idle machine | `make formal` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 41 faults: 35 caught, 4 proved equivalent, 2 waived; `make mutant-proofs` proves all 4 again (4 passed, 0 failed) | `make mutants`, `make mutant-proofs` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 88 faults: 70 caught, 16 proved equivalent, 2 waived; `make mutant-proofs` proved the 10 proofs listed when it ran (10 passed, 0 failed, 3,295 s), and `scripts/prove_mutant.py` proved the 6 added after it (M52, M84, M85, M103, M105, M106) one by one on the same RTL | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 1,024 tones (1,753,080 cells) +85.6 ps, 64 tones (373,703 cells) +35.7 ps | `make synth` |
 | Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC) | `make pnr` |
 | Joined timing of the routed units | no negative setup or hold slack | met: worst setup 252.8 ps (WC), worst hold 1.2 ps (BC, inside `tbx_anly`); across unit borders 252.8 ps setup and 31.0 ps hold | `make pnr-joined` |
@@ -103,7 +103,7 @@ Every figure below was measured on the current design by the make target named b
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they take 61 s and 85 s.
 - The register file `tbx_regs` holds about 636 lines of logic after the APB access was registered, over the team's guide of 600.
-- `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about PROOF_MINUTES minutes and is not part of CI.
+- `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about two and a half hours and is not part of CI.
 - The last mutant draw leaves two files short of three rows: `tbx_top`, which only connects the units, has one line to which an operator of the draw applies, and the one drawable line of `tbx_pkg` gives a fault that does not compile, so it has none.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M57 replaces the demodulator's descriptor FIFO, accumulators and result buffer by outputs assumed equal while their inputs match. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proofs (M12, M105) at the product configuration only.
 - Gaps in the unit testbenches, each left to the top-level cases: `unit-demod` and `unit-synth` run only at 1,024 tones, so the demodulator's short windows and the synthesis bank's 64-tone vectors are not run at unit level. `unit-tone`, `unit-anly` and `unit-demod` have no reset in mid-traffic. `unit-anly` never loads the counter and measures flatness on 4 of the 16 channels. `unit-regs` drives no PPS pulse and never accesses the monitor page. `unit-pkt` runs the monitor with all settings zero. `unit-ram` checks the stored words but not which macro shape the wrapper picks.
