@@ -44,7 +44,7 @@ The results below were measured on this release, and the known issues after them
 
 ## Documents
 
-The user guide is in `doc/` (reStructuredText): `index.rst` (overview), `datapath.rst` (numerics and timing, exact enough to reproduce every frame), `interface.rst` (ports and registers), `verification.rst` (test plan) and `design_review.rst`.
+The user guide is in `doc/` (reStructuredText): `index.rst` (overview), `datapath.rst` (numerics and timing, exact enough to reproduce every frame), `interface.rst` (ports and registers), `verification.rst` (test plan), `formal.rst` (proofs), `implementation.rst` (synthesis, layout and equivalence, with their results) and `design_review.rst` (review findings and their tests).
 
 ## Building and testing
 
