@@ -744,7 +744,7 @@ Each miter was run on a copy with a real fault and does not pass there: M57 fail
 Continuous integration
 ----------------------
 
-CI runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` one after the other, each in its own make call. It prints each target's wall time as the target ends and the six times again at the end, and it stops at the first target that fails. The six must finish within half an hour. ``test``, ``formal`` and ``mutants`` run half as many jobs at a time as the machine has cores, and ``coverage`` runs four.
+CI runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` one after the other, each in its own make call. It prints each target's wall time as the target ends and the six times again at the end, and it stops at the first target that fails. The six must finish within half an hour. ``test``, ``formal`` and ``mutants`` run half as many jobs at a time as the machine has cores, and ``coverage`` builds and runs four at a time.
 
 The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, on an 8-core machine with no other load. A run beside a layout and a set of equivalence proofs took 1,314 s.
 

@@ -26,7 +26,7 @@ coverage:
 	@if [ -n "$(COV_SKIPPED)" ]; then echo "coverage: skipping $(COV_SKIPPED), built for 1,024 tones"; fi
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/cases $(COV_DIR)/unit $(COV_DIR)/coverage.* $(COV_DIR)/annotated
 	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
-	@$(MAKE) --no-print-directory -j1 cov-build-top $(addprefix cov-build-unit-,$(UNITS))
+	@$(MAKE) --no-print-directory -j$(COV_JOBS) cov-build-top $(addprefix cov-build-unit-,$(UNITS))
 	@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(COV_RUNS)
 	@$(MAKE) --no-print-directory coverage-report
 
