@@ -746,7 +746,7 @@ Continuous integration
 
 CI runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` one after the other, each in its own make call. It prints each target's wall time as the target ends and the six times again at the end, and it stops at the first target that fails. The six must finish within half an hour. ``test``, ``formal`` and ``mutants`` run half as many jobs at a time as the machine has cores, and ``coverage`` builds and runs four at a time.
 
-The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, on an 8-core machine with no other load. A run beside a layout and a set of equivalence proofs took 1,314 s.
+The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, on an 8-core machine with no other load, on the release tree. ``coverage`` spends most of its time building the testbenches, and the register testbench alone takes about five and a half minutes to build. A run that shared the machine with an equivalence proof for its first minutes took 1,648 s, when the coverage builds still ran one at a time.
 
 .. list-table:: Wall time per target
    :header-rows: 1
@@ -754,19 +754,19 @@ The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, o
    * - Target
      - Time
    * - ``lint``
-     - 40 s
+     - 49 s
    * - ``test``
-     - 192 s (108 targets)
+     - 249 s (109 targets)
    * - ``elab``
-     - 7 s
+     - 12 s
    * - ``coverage``
-     - 445 s
+     - 644 s
    * - ``formal``
-     - 89 s (12 proofs, the longest 85 s)
+     - 136 s (12 proofs, the longest 130 s)
    * - ``mutants``
-     - 111 s (41 faults)
+     - 444 s (88 faults)
 
-The whole run took 884 s. On a machine with 2 cores the three parallel targets run one job at a time, which has not been measured.
+The whole run took 1,534 s. On a machine with 2 cores the three parallel targets run one job at a time, which has not been measured.
 
 Not checked yet
 ---------------

@@ -80,7 +80,7 @@ Every figure below was measured on the current design by the make target named b
 | Glitch monitor, k = 5, 200,000 seeded Gaussian samples | at least 99% of glitches peaking above 8 sigma flagged, at most 0.1% of clean samples flagged | 756 of 756 glitches above 8 sigma flagged (100%); 5 of 174,311 clean samples flagged (0.0029%); every record bit-exact with the model | `make glitch-target` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
 | RTL coverage | 90% of lines and branches, every cover point | 99.5% of lines, 98.7% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 12 of 12 pass, the longest in 85 s on an idle machine | `make formal` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 12 of 12 pass, the longest (the frame builder's stream proof) in 130 s on an idle machine | `make formal` |
 | Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 88 faults: 70 caught, 16 proved equivalent, 2 waived; `make mutant-proofs` proved the 10 proofs listed when it ran (10 passed, 0 failed, 3,295 s), and `scripts/prove_mutant.py` proved the 6 added after it (M52, M84, M85, M103, M105, M106) one by one on the same RTL | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 1,024 tones (1,753,080 cells) +85.6 ps, 64 tones (373,703 cells) +35.7 ps | `make synth` |
 | Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC) | `make pnr` |
@@ -101,7 +101,8 @@ Every figure below was measured on the current design by the make target named b
 - `monitor-switch` places every monitor settings write at its frame from the testbench's view of the record stream into the monitor, an internal signal of `tbx_top`. It does not check `GLITCHES` after such a write, and it runs only from reset on the RTL.
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
-- Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they take 61 s and 85 s.
+- Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they took 93 s and 130 s in the last CI run.
+- CI takes 1,534 s of its 30 minutes on an idle 8-core machine, and the coverage build of the register testbench alone takes about five and a half minutes, so little room is left for new tests.
 - The register file `tbx_regs` holds about 636 lines of logic after the APB access was registered, over the team's guide of 600.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about two and a half hours and is not part of CI.
 - The last mutant draw leaves two files short of three rows: `tbx_top`, which only connects the units, has one line to which an operator of the draw applies, and the one drawable line of `tbx_pkg` gives a fault that does not compile, so it has none.
