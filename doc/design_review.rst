@@ -112,7 +112,7 @@ Second reading
 Review of the additions
 -----------------------
 
-The monitor statistics, PPS alignment, the sweep sequencer and the landing of settings changed the architecture. No separate review of them by engineers outside their design has been held yet. The cases below were found while they were designed and by their tests. Rows F1 and F2 come from an independent reading of ``tbx_qmon``, ``tbx_pps``, ``tbx_time``, ``tbx_sweep``, ``tbx_settings`` and the register pages against the datapath and interface chapters by an engineer who did not design them. The reading found no deadlock, lost or duplicated record, wrapping counter or missing reset in those files.
+The monitor statistics, PPS alignment, the sweep sequencer and the landing of settings changed the architecture. Apart from the reading below, no review of them by engineers outside their design was held. The cases below were found while they were designed and by their tests. Rows F1 and F2 come from an independent reading of ``tbx_qmon``, ``tbx_pps``, ``tbx_time``, ``tbx_sweep``, ``tbx_settings`` and the register pages against the datapath and interface chapters by an engineer who did not design them. The reading found no deadlock, lost or duplicated record, wrapping counter or missing reset in those files.
 
 .. list-table::
    :header-rows: 1

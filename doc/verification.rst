@@ -768,8 +768,8 @@ The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, o
 
 The whole run took 1,534 s. On a machine with 2 cores the three parallel targets run one job at a time, which has not been measured.
 
-Not checked yet
----------------
+Not checked
+-----------
 
 * A write with ``pstrb`` not all ones inside a running case, because the case format has no field for it. The closing transfers check it once per run.
 * A csum clip at the top level. At 64 tones a channel holds 4 tones, whose sum cannot reach 16 bits, so ``clip_in_phase`` reaches synthesis clips only. The synthesis unit testbench covers csum clips at 1,024 tones.
