@@ -715,7 +715,7 @@ Mutants
 
 The first draw had 30 rows. Four of them did not compile (three part-selects and one index moved outside their arrays) and left the table, and four further draws added six rows, which made 32. When the timing work rewrote two of their lines (M16 in ``tbx_demod_acc``, M23 in ``tbx_adcfe``), those rows left the table because their lines are gone, and so did M14 when the settle counter of ``tbx_synth`` moved into the time base. ``scripts/follow_mutants.py`` moves the line numbers of the other rows along with edits, and rows whose lines moved into ``tbx_table`` and ``tbx_counters`` follow them there. Three later draws (``--since``) added four rows each on lines that the monitor, PPS and sweep work added, half on control lines, each with a test of its feature (``unit-qmon``, ``cases-monitor``, ``cases-pps``, ``cases-sweep`` and ``cases-settings`` run every top-level case of a feature). Two of them needed another test: M43, a sequencer line that only the sweep counts, runs ``cases-sweep``, and M41, a reset value of the stop count, runs ``case-start_early_status``, which was written for it. These 41 rows hold 22 faults on control lines and 19 on datapath lines.
 
-The last draw gave every RTL file over 150 lines at least three rows, on lines that no earlier draw had reached. It drew each file on its own, with the test of the unit that holds the file, and ``unit-ram`` was written for the RAM wrapper's rows, whose macro shapes a 64-tone case cannot tell apart. Eleven of its faults did not compile. Their lines are listed with the compiler's message in ``dv/mutants/refused.tsv``, which later draws skip, and a replacement was drawn from the same file. The replacements were drawn as control lines at first, so eight more rows were drawn from datapath lines of the files whose new rows were mostly control. Two files stay short of three rows. ``tbx_top`` only connects the units and has one line to which an operator of the list applies, and the one drawable line of ``tbx_pkg``, in a function, did not compile, so that file has no row. The last draw added 47 rows, 25 on control lines and 22 on datapath lines, and the table holds 88 faults, 47 on control lines and 41 on datapath lines.
+The last draw gave every RTL file over 150 lines at least three rows, on lines that no earlier draw had reached. It drew each file on its own, with the test of the unit that holds the file, and ``unit-ram`` was written for the RAM wrapper's rows, whose macro shapes a 64-tone case cannot tell apart. Eleven of its faults did not compile. Their lines are listed with their text and the compiler's message in ``dv/mutants/refused.tsv``, which later draws skip and ``scripts/follow_mutants.py`` moves along with edits, dropping a line whose text has changed. A replacement was drawn from the same file. The replacements were drawn as control lines at first, so eight more rows were drawn from datapath lines of the files whose new rows were mostly control. Two files stay short of three rows. ``tbx_top`` only connects the units and has one line to which an operator of the list applies, and the one drawable line of ``tbx_pkg``, in a function, did not compile, so that file has no row. The last draw added 47 rows, 25 on control lines and 22 on datapath lines, and the table holds 88 faults, 47 on control lines and 41 on datapath lines.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1

@@ -107,10 +107,12 @@ def main():
         rows = [line for line in args.table.read_text().splitlines()[1:] if line.strip()]
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in rows}
     if args.refused.exists():
-        for line in args.refused.read_text().splitlines()[1:]:
+        refused = args.refused.read_text().splitlines()
+        column = {name: index for index, name in enumerate(refused[0].split("\t"))}
+        for line in refused[1:]:
             if line.strip():
                 fields = line.split("\t")
-                taken.add((fields[0], fields[1]))
+                taken.add((fields[column["file"]], fields[column["line"]]))
 
     pools = {"control": [], "datapath": []}
     for spec in args.units:
