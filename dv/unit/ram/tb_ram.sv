@@ -199,59 +199,32 @@ module tb_ram;
 
   assign ready[0] = 1'b1;
 
+  // Parameter sets: those the two builds instantiate, then the 64x256 shape, the flops at odd
+  // sizes, both sides of the flop limit, and a 2048x39 word split over two columns
+  localparam int unsigned DEPTHS[SETS] = '{64, 256, 32, 32, 13, 1024, 256, 512, 512, 193,
+                                           64, 40, 23, 1, 91, 100, 130};
+  localparam int unsigned WIDTHS[SETS] = '{36, 132, 130, 222, 128, 36, 2052, 130, 222, 128,
+                                           300, 120, 45, 9, 45, 41, 40};
+  localparam logic [31:0] SEEDS[SETS] = '{
+      32'h6a09_e667, 32'hbb67_ae85, 32'h3c6e_f372, 32'ha54f_f53a, 32'h510e_527f, 32'h9b05_688c,
+      32'h1f83_d9ab, 32'h5be0_cd19, 32'hcbbb_9d5d, 32'h629a_292a, 32'h9159_015a, 32'h152f_ecd8,
+      32'h6733_2667, 32'h8eb4_4a87, 32'hdb0c_2e0d, 32'h71c3_74ae, 32'h2b8f_0c5d
+  };
+
   // Run one parameter set after another
-  tb_ram_env #(.DEPTH(64), .WIDTH(36), .SEED(32'h6a09_e667)) u_small_flops (
-      .clk(clk), .start(ready[0]), .seed_mix(seed_mix), .done(ready[1]), .checks(checks[0]));
-
-  tb_ram_env #(.DEPTH(256), .WIDTH(132), .SEED(32'hbb67_ae85)) u_small_256x128 (
-      .clk(clk), .start(ready[1]), .seed_mix(seed_mix), .done(ready[2]), .checks(checks[1]));
-
-  tb_ram_env #(.DEPTH(32), .WIDTH(130), .SEED(32'h3c6e_f372)) u_small_32x46_narrow (
-      .clk(clk), .start(ready[2]), .seed_mix(seed_mix), .done(ready[3]), .checks(checks[2]));
-
-  tb_ram_env #(.DEPTH(32), .WIDTH(222), .SEED(32'ha54f_f53a)) u_small_32x46_wide (
-      .clk(clk), .start(ready[3]), .seed_mix(seed_mix), .done(ready[4]), .checks(checks[3]));
-
-  tb_ram_env #(.DEPTH(13), .WIDTH(128), .SEED(32'h510e_527f)) u_small_13 (
-      .clk(clk), .start(ready[4]), .seed_mix(seed_mix), .done(ready[5]), .checks(checks[4]));
-
-  tb_ram_env #(.DEPTH(1024), .WIDTH(36), .SEED(32'h9b05_688c)) u_product_2048x39 (
-      .clk(clk), .start(ready[5]), .seed_mix(seed_mix), .done(ready[6]), .checks(checks[5]));
-
-  tb_ram_env #(.DEPTH(256), .WIDTH(2052), .SEED(32'h1f83_d9ab)) u_product_256x256 (
-      .clk(clk), .start(ready[6]), .seed_mix(seed_mix), .done(ready[7]), .checks(checks[6]));
-
-  tb_ram_env #(.DEPTH(512), .WIDTH(130), .SEED(32'h5be0_cd19)) u_product_512x130 (
-      .clk(clk), .start(ready[7]), .seed_mix(seed_mix), .done(ready[8]), .checks(checks[7]));
-
-  tb_ram_env #(.DEPTH(512), .WIDTH(222), .SEED(32'hcbbb_9d5d)) u_product_512x222 (
-      .clk(clk), .start(ready[8]), .seed_mix(seed_mix), .done(ready[9]), .checks(checks[8]));
-
-  tb_ram_env #(.DEPTH(193), .WIDTH(128), .SEED(32'h629a_292a)) u_product_193 (
-      .clk(clk), .start(ready[9]), .seed_mix(seed_mix), .done(ready[10]), .checks(checks[9]));
-
-  // Reach the 64x256 shape, and the flops at odd sizes
-  tb_ram_env #(.DEPTH(64), .WIDTH(300), .SEED(32'h9159_015a)) u_extra_64x256 (
-      .clk(clk), .start(ready[10]), .seed_mix(seed_mix), .done(ready[11]), .checks(checks[10]));
-
-  tb_ram_env #(.DEPTH(40), .WIDTH(120), .SEED(32'h152f_ecd8)) u_extra_64x256_partial (
-      .clk(clk), .start(ready[11]), .seed_mix(seed_mix), .done(ready[12]), .checks(checks[11]));
-
-  tb_ram_env #(.DEPTH(23), .WIDTH(45), .SEED(32'h6733_2667)) u_extra_flops_odd (
-      .clk(clk), .start(ready[12]), .seed_mix(seed_mix), .done(ready[13]), .checks(checks[12]));
-
-  tb_ram_env #(.DEPTH(1), .WIDTH(9), .SEED(32'h8eb4_4a87)) u_extra_flops_single (
-      .clk(clk), .start(ready[13]), .seed_mix(seed_mix), .done(ready[14]), .checks(checks[13]));
-
-  // Straddle the flop limit, and split a 2048x39 word over two columns
-  tb_ram_env #(.DEPTH(91), .WIDTH(45), .SEED(32'hdb0c_2e0d)) u_extra_flops_limit (
-      .clk(clk), .start(ready[14]), .seed_mix(seed_mix), .done(ready[15]), .checks(checks[14]));
-
-  tb_ram_env #(.DEPTH(100), .WIDTH(41), .SEED(32'h71c3_74ae)) u_extra_256x128_limit (
-      .clk(clk), .start(ready[15]), .seed_mix(seed_mix), .done(ready[16]), .checks(checks[15]));
-
-  tb_ram_env #(.DEPTH(130), .WIDTH(40), .SEED(32'h2b8f_0c5d)) u_extra_2048x39_columns (
-      .clk(clk), .start(ready[16]), .seed_mix(seed_mix), .done(ready[17]), .checks(checks[16]));
+  for (genvar index = 0; index < SETS; index++) begin : g_set
+    tb_ram_env #(
+        .DEPTH(DEPTHS[index]),
+        .WIDTH(WIDTHS[index]),
+        .SEED (SEEDS[index])
+    ) u_env (
+        .clk     (clk),
+        .start   (ready[index]),
+        .seed_mix(seed_mix),
+        .done    (ready[index+1]),
+        .checks  (checks[index])
+    );
+  end
 
   initial begin
     clk = 1'b0;
