@@ -202,7 +202,7 @@ Landed settings apply from generator index s in the channel sum and from front-e
 Window descriptors
 ------------------
 
-Each window start records a descriptor: the epoch and N of the window, its timestamp (the counter C in the first cycle of channel sample s), the sweep index (see Sweep above), and first-of-epoch (set when the epoch incremented at this start). The descriptor travels to the demodulators and is matched with the window's finish or abort. A completed window receives the next sequence number, which starts at zero after reset. Aborted windows receive none.
+Each window start records a descriptor: the epoch and N of the window, its timestamp (the counter C in the first cycle of channel sample s), the sweep index (see Sweep above), first-of-epoch (set when the epoch incremented at this start), and the tracking tags of Resonance tracking below. The descriptor travels to the demodulators and is matched with the window's finish or abort. A completed window receives the next sequence number, which starts at zero after reset. Aborted windows receive none.
 
 Window flags
 ------------
@@ -213,7 +213,7 @@ Each completed window with demodulator indices a to e - 1 (e is the index of its
 * Clip: any sideband clip bit at demodulator index a - 40 to e - 1 + 36.
 * Reconfiguration: the window is first-of-epoch, or it is the last of its epoch. It is the last when its finish carries no start (a stop), when the start at its finish is first-of-epoch (a landing or a restart on the boundary), or when an abort reaches the demodulators at an index from e + 1 to e + 36.
 
-The flags are final at demodulator index e + 36, and the window's frame is released only after that.
+The flags are final at demodulator index e + 36. The window's drain starts then, as Resonance tracking below describes, so its frame is released only after that.
 
 These reaches cover every sample that a clip or a change can touch through both banks when D is within 8 channel samples of the loop's actual delay, which is 44 in digital loopback. A saturated synthesis sample of index M reaches demodulator indices M + 28 to M + 59 in loopback and is recorded at M + 12 + D, which is why the reach after the window is 36.
 
@@ -240,7 +240,7 @@ Every completed window yields one frame on AXI4-Stream, unless it is dropped. Ea
    * - 20
      - window flags (bits 0 to 2 of the flag byte)
    * - 21
-     - zero
+     - record format (0, or 1 while the tracking loop is on)
    * - 22 to 23
      - sweep index
    * - 24 to 31
@@ -274,7 +274,9 @@ A frame has 2 + 9T/16 + 1 beats (579 at 1,024 tones, 39 at 64). The CRC is the I
    * - 6
      - monitor warming up (tone)
    * - 7
-     - zero
+     - retune (tone, record format 1 only)
+
+This is record format 0. While the tracking loop is on, frames use record format 1, which is given under Resonance tracking.
 
 The output path holds one frame in its FIFO. A frame is started only when the FIFO has room for all of it, so a started frame always completes. A completed window whose frame has not started when the next window completes is dropped whole and counted, and its sequence number is not sent.
 
@@ -331,7 +333,7 @@ Descriptors are recorded in the second cycle of their start's channel sample, so
 Quality monitor statistics
 --------------------------
 
-The monitor sits between the result buffers and the output path. It takes one tone record per cycle, tones 0 to T - 1 of a frame in consecutive cycles, and a record that is at the monitor's input in cycle c is at its output in cycle c + 10. The monitor never stalls, drops or adds a record, and it keeps the header. It merges the flag byte and, where it substitutes, replaces I and Q. Bits 0 to 2 of the outgoing flag byte are the window flags of the frame, bit 3 is the tone's saturation flag, bits 4 to 6 are the monitor's glitch, substituted and warm-up bits, and bit 7 is zero.
+The monitor sits between the result buffers and the output path. It takes one tone record per cycle, tones 0 to T - 1 of a frame in consecutive cycles, and a record that is at the monitor's input in cycle c is at its output in cycle c + 10. The monitor never stalls, drops or adds a record, and it keeps the header. It merges the flag byte and, where it substitutes, replaces I and Q. Bits 0 to 2 of the outgoing flag byte are the window flags of the frame, bit 3 is the tone's saturation flag, bits 4 to 6 are the monitor's glitch, substituted and warm-up bits, and bit 7 is the retune bit of the record as it entered the monitor.
 
 Settings
 ~~~~~~~~
@@ -347,12 +349,14 @@ The monitor keeps, for each tone t:
 * a warm-up count w (8 bits) and a flag count f (8 bits),
 * a fresh bit.
 
-After reset every tone is fresh. The other fields of a fresh tone are never used, so they need no reset value.
+* a re-seed bit.
+
+After reset every tone is fresh and no re-seed bit is set. The other fields of a fresh tone are never used, so they need no reset value.
 
 The monitor also keeps the epoch E of the last frame that it processed with the monitor enabled, and a bit P that says E is valid. Reset clears P. At the first record of each frame:
 
 * if the monitor is disabled for the frame, P is cleared,
-* otherwise, if P is clear or the frame's epoch differs from E, every tone becomes fresh before the frame is processed, and then E takes the frame's epoch and P is set.
+* otherwise, if P is clear or the frame's epoch differs from E, every tone becomes fresh and every re-seed bit is cleared before the frame is processed, and then E takes the frame's epoch and P is set.
 
 A frame that starts a new epoch therefore restarts every tone even when the first frame of that epoch was dropped, and so does the first frame after the monitor is enabled.
 
@@ -361,13 +365,14 @@ Records
 
 While the monitor is disabled for a frame, its records leave with bits 4 to 6 clear and I and Q unchanged, and no state changes.
 
-While it is enabled, a record is unusable when any of bits 0 to 3 of its merged flag byte is set (over-range, clip, reconfiguration or saturation). An unusable record leaves with bits 4 to 6 clear and I and Q unchanged, and leaves its tone's state, fresh bit included, as it was.
+While it is enabled, a record is unusable when any of bits 0 to 3 or bit 7 of its merged flag byte is set (over-range, clip, reconfiguration, saturation or retune). An unusable record leaves with bits 4 to 6 clear and I and Q unchanged, and leaves its tone's state, fresh bit included, as it was, except that a record with bit 7 sets the tone's re-seed bit.
 
 Every other record is usable. Each usable record of tone t, with values x_I and x_Q, is handled by the first rule that applies:
 
-1. Fresh: the tone starts from this record. For I and Q, m = x x 2^8 and v = 0. Then w = W - 1, f = 0 and the fresh bit is cleared. The record leaves with the warm-up bit.
-2. w > 0: m and v are updated for I and Q, w = w - 1, and the record leaves with the warm-up bit.
-3. w = 0: the record is judged. When it is not flagged, m and v are updated for I and Q, f = 0, and the record leaves with bits 4 to 6 clear. When it is flagged, the rules below apply.
+1. Fresh: the tone starts from this record. For I and Q, m = x x 2^8 and v = 0. Then w = W - 1, f = 0 and the fresh and re-seed bits are cleared. The record leaves with the warm-up bit.
+2. Re-seed bit set: the tone's mean moves to this record, because its resonator was retuned. For I and Q, m = x x 2^8 and v is kept. Then f = 0, w is kept and the re-seed bit is cleared. The record is not judged and leaves with bits 4 to 6 clear and I and Q unchanged.
+3. w > 0: m and v are updated for I and Q, w = w - 1, and the record leaves with the warm-up bit.
+4. w = 0: the record is judged. When it is not flagged, m and v are updated for I and Q, f = 0, and the record leaves with bits 4 to 6 clear. When it is flagged, the rules below apply.
 
 A flagged record leaves with the glitch bit set and counts one glitch event. Its f' = min(f + 1, 255). When R is not 0 and f' >= R, the tone restarts from the record as in rule 1 (m = x x 2^8, v = 0, w = W - 1, f = 0), and the record leaves with the glitch and warm-up bits and with I and Q unchanged. Otherwise m, v and w are left as they were and f = f'. When substitute is set, I is then replaced by m_I >>> 8 and Q by m_Q >>> 8 (the means before this record, 32 bits) and the substituted bit is set. Both values are replaced when either one is flagged.
 
@@ -395,4 +400,152 @@ The monitor is a fixed pipeline of 10 stages. Stage 1 registers the record, look
 
 The state of a tone (both means and variances, w and f, 222 bits) is one word in a single-port RAM. Even tones are in one bank and odd tones in the other, at address t div 2. The write-back of a tone comes 9 cycles after its read. Because 9 is odd and the records of a frame are contiguous, the read of tone t and the write-back of tone t - 9 are always in different banks. A frame can start fewer than 9 cycles after the previous frame ended, and when the gap is odd its first reads meet the last write-backs of the previous frame in the same bank. Such a write-back waits for one cycle in a holding register of its bank. The bank is free in the next cycle, because the next read and the next write-back both go to the other bank. A tone's next record enters at least T cycles (T >= 64) after the previous one, after its write-back, so no forwarding is needed. Records that leave the state unchanged do not write.
 
-The fresh bits are flops, updated in stage 1 because whether a record is usable is known from its flags alone. The first record of a frame that makes every tone fresh sets all of them in its stage 1.
+The fresh and re-seed bits are flops, updated in stage 1 because whether a record is usable is known from its flags alone. The first record of a frame that makes every tone fresh sets all of them in its stage 1.
+
+Resonance tracking
+------------------
+
+The tracking loop keeps each tracked tone on its resonator. It measures every completed window of every tracked tone as the window is drained, keeps an estimate of where the resonance sits, and moves the tone's frequency word by whole bins when the estimate has left the tone's bin. A move is applied by a tracking pass, which is a staging pass with a per-tone offset, and it lands at a window start like a change, but without a new epoch. While the loop is on, every record carries the offset that was in force in its window, so the science value of a tracked tone is that offset plus the residual that its I and Q show. The loop runs in ``tbx_track``, which sits between the demodulators' dump registers and the result buffer.
+
+Modes
+~~~~~
+
+The mode is OFF, RUN or HOLD (``TRACK_MODE``). While the loop is off, frames have the record format of the Frames section and the block behaves as if the loop did not exist, apart from the drain timing below. While it is on (RUN or HOLD), frames have record format 1.
+
+* OFF to RUN or HOLD is a setting. It follows the rules of Settings changes: while the engine is idle and no settings are pending it applies to the next start, and otherwise it is held and lands at the first window start at or after the write's decision index with a new epoch. Windows from that start on have the loop on.
+* RUN to HOLD and HOLD to RUN change no epoch. A write that completes in cycle c applies to every window whose drain starts in cycle c + 1 or later.
+* RUN or HOLD to OFF, while the loop is on, is the return to OFF. It is a change: it cancels a tracking change in flight, starts a staging pass at once with the rules of a commit (N = ``N_ACTIVE``, the active bank, every offset zero), and lands at the first window start at or after the decision index of the cycle in which that pass completes, with a new epoch. Windows from that start on have the loop off, and the loop state is cleared there (Clearing below).
+* OFF written while the loop is off changes the held setting, if one is pending, and does nothing otherwise.
+
+In HOLD the loop state is frozen: estimates, outlier runs, counters and decisions stay as they are. A tracking change already in flight still lands, and records still carry offsets and retune bits.
+
+Per-tone parameters and state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each tone t has two parameters, written by the host in the per-tone region:
+
+* eta_t, a complex calibration with 16-bit signed real and imaginary parts,
+* the loop enable of the tone.
+
+Both are zero after reset. The loop state of tone t is
+
+* p_t, the applied offset, in whole bins (11-bit signed),
+* a_t, the decided offset, in whole bins (11-bit signed), equal to p_t except while a tracking change is in flight,
+* f_t, the estimate of the resonance relative to the table word, in 1/256 bin (20-bit signed),
+* r_t, the outlier run (0 to 255).
+
+Every field is zero after reset and after a clearing.
+
+The loop also has one global state: whether a tracking change is in flight, and if so the tracking-landing count c* that its landing will give.
+
+Tracking-landing count and window tags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracking-landing count K is a 4-bit counter in the window sequencer. It is zero after reset and increments, modulo 16, at every tracking landing. Every window descriptor carries, from its start:
+
+* the loop state of the window (on or off), which is the record format of its frame,
+* K after any landing at that start,
+* land, set when a tracking landing happened at that start,
+* clear, set when a host landing (a commit's change or a sweep step) or the return to OFF happened at that start.
+
+At the finish of a completed window, when the finish carries a start, the demodulators also note whether that start has land set. This is the window's after-land bit. A finish without a start (a stop) has after-land clear.
+
+Drain
+~~~~~
+
+The drain of a completed window now starts when its flags are final. With e the demodulator index of its finish, let c_d be the first cycle of channel sample e + 36. The dump registers hand tones 2k and 2k + 1 to ``tbx_track`` in cycle c_d + k, for k = 0 to T/2 - 1, together with the window's flags (bits 0 to 2, final), its tags and its after-land bit. ``tbx_track`` writes each pair into the result buffer with its I, Q, saturation flag, offset and retune bit. The dump registers are not overwritten before the next finish, at least N channel samples later.
+
+Let t_r = c_d + T/2 + 24. The window's frame can be read from the result buffer from cycle t_r + 1 on, and the loop asks for a tracking pass in cycle t_r when the window's decisions move any tone.
+
+A window that is aborted at the demodulators, or discarded at a counter load, is handed to the loop with its tags when it is discarded. When a completed window before it has not yet started its drain, or is still being drained, the discarded window is handed over in the cycle after t_r of that drain instead, so the loop always sees windows in the order in which they started.
+
+Offset in force and retune records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a window W with the loop on, the offset in force for tone t is a_t when a tracking change is in flight and W's count is c*, and p_t otherwise. That is the offset that the lanes used from W's start.
+
+Tone t is moved by a tracking change when a_t differs from p_t while the change is in flight. Its record in W carries flag bit 7 (retune) when the change is in flight, t is moved by it, and W has land set or after-land set. These are the last window before the landing and the first window from it, across which the banks spread the move.
+
+When the loop takes a window with count c* (drained or discarded) while a change is in flight, the change has landed. p_t takes a_t for every tone, and no change is in flight any more. For a drained window this happens as the window's pairs pass, after its records have taken their offsets and retune bits.
+
+Every record of a window with the loop off has offset zero and bit 7 clear.
+
+Clearing
+~~~~~~~~
+
+When the loop takes a window (drained or discarded) whose clear tag is set, it first clears the state of every tone, and no change is in flight any more. The window is then handled with the cleared state. The eta and enable parameters are kept.
+
+Measurement
+~~~~~~~~~~~
+
+A change is pending in cycle c when its commit, or the write that returns to OFF, completed in a cycle before c and it has not landed by then. The same holds for a cancel: a cancel in cycle t0 acts from cycle t0 + 1.
+
+The window W is measured for tone t when the loop is on for W, the mode in force for its drain is RUN, and no host change and no return to OFF is pending in cycle c_d (a commit holds the loop until its landing clears it). The mode in force is the one written last in a cycle before c_d. A window that is not measured changes nothing for tone t apart from the landing and clearing above.
+
+With I and Q of the record, p the offset in force, and the settings S (scale shift), G (gain shift), B (bound), L (outlier limit), R (run count), M (maximum step) and H (hysteresis) in force for the drain:
+
+1. zs = (sat16(I >>> S), sat16(Q >>> S)).
+2. e = sat16(rnd(re(eta_t) x im(zs) + im(eta_t) x re(zs), 14)). This is Im(eta_t x zs), formed exactly, in 1/256 bin of detuning of the tone below its resonance.
+3. The record is usable when the tone's loop is enabled, bits 0 to 3 of its flag byte are clear (over-range, clip, reconfiguration, saturation), it does not carry bit 7, and |e| <= L.
+4. A record that fails only the last test is an outlier. It is counted in ``TRACK_OUTLIERS`` and r_t = min(r_t + 1, 255). When R is not zero and r_t >= R, the record is taken anyway: it is counted in ``TRACK_REACQUIRES``, r_t = 0, and f_t is re-seeded as f_t = clamp(256 p + e). Otherwise the outlier changes nothing else.
+5. A usable record sets r_t = 0 and f_t = clamp(f_t + rnd(256 p + e - f_t, G)).
+6. A record that fails any other test changes nothing.
+
+clamp(x) limits x to [-256 B, +256 B]. Each record for which clamp changes its argument is counted in ``TRACK_BOUND_HITS``. Every difference and sum above is exact.
+
+Decisions
+~~~~~~~~~
+
+A window is decided when it is measured, its mode is RUN, and no tracking change is in flight when the loop takes it (after a landing by this window, see above). The tracking change in flight is the lockout, so the loop decides nothing from the window after its request until the first window that starts at or after the landing.
+
+For each tone t of a decided window whose record was usable or taken by step 4, with f = f_t after the update:
+
+* n = (f + 128) >>> 8, the bin nearest to f,
+* when |f - 256 p_t| > 128 + H, a_t = p_t + min(max(n - p_t, -M), M), and otherwise a_t = p_t.
+
+Every other tone keeps a_t = p_t. The window moves a tone when any a_t differs from p_t.
+
+Because f_t lies within 256 B, |a_t| never exceeds B (or its earlier value, when B is lowered), and B is at most 1,023, so |a_t| < N always.
+
+Tracking pass and landing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a decided window moves a tone and no host change and no return to OFF is pending in cycle t_r, the loop asks for a tracking pass in cycle t_r, a tracking change is in flight from then on, and c* = (K of the window + 1) mod 16. When a host change or a return to OFF is pending in cycle t_r, no pass is asked for and every a_t is p_t again.
+
+The tracking pass is a staging pass that starts as if a commit had completed in cycle t_r. It reads every entry of the active bank, and stages tone t with the word
+
+* w' = (w + a_t) mod N, with N = ``N_ACTIVE``,
+
+before the split into wq and wr. Offset, amplitude and enable are staged as they are. The pass reads tone k in cycle t_r + 1 + k and completes in cycle t_r + T + 41. The change lands at the first window start at or after the decision index of that cycle, with the rules of a change, except that the epoch does not increment, no window is flagged for it, and K increments. The landing does not change N, the active bank or the sweep index. A tracking change whose pass has completed lands at a start from idle, a restart or a PPS start like any change.
+
+A commit or a return to OFF that completes in a cycle of channel sample m cancels a tracking change in flight. Its pass, if still running, is abandoned in the next cycle, so no tracking word reaches a lane after cycle t0 + 1 when t0 is the cycle of the commit. The change lands at no start from m + 4 on. A tracking landing at a start up to m + 3 still happens, and the loop learns of it from the count of the windows that start there. The commit's own pass starts with the usual rules and stages every tone with its table word, so the host pass never meets staged registers that a tracking pass is still writing. The commit's landing clears the loop.
+
+With 1,024 tones, N = 1,024 and D = 255 the pass completes after the next window start, so a move lands two windows after the window that decided it. Each measurement is taken against the offset in force in its own window, so the estimate is not disturbed by the delay.
+
+Write rules
+~~~~~~~~~~~
+
+``TRACK_SCALE``, ``TRACK_GAIN``, ``TRACK_BOUND``, ``TRACK_OUTLIER`` and ``TRACK_STEP``, and RUN to HOLD or back, apply to every window whose drain starts in a cycle after the write completes. A write of eta_t or of the loop enable applies in the same way.
+
+The per-tone region shares the loop's memory with the drain and the tracking pass. It is busy from cycle c_d - 4 to cycle t_r of every drain, and to cycle t_r + T when a tracking pass follows. An access to the region completes within 4 cycles of its access phase when the region is not busy, and within 4 cycles of the end of the busy span otherwise, so it never waits more than 3T/2 + 32 cycles. A read returns the values after every window that the loop has taken before the access completes.
+
+Record format 1
+~~~~~~~~~~~~~~~
+
+While the loop is on for a window, each tone record has 12 bytes: I (4 bytes), Q (4 bytes), the flag byte, a zero byte, and the offset in force as a 16-bit signed number of bins. The frame layout becomes
+
+.. list-table:: Frame layout, record format 1
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 31
+     - header as in record format 0, with byte 21 = 1
+   * - 32 + 12t to 43 + 12t
+     - tone t: I, Q, flag byte, zero, offset
+   * - 32 + 12T to 43 + 12T
+     - zero
+   * - 44 + 12T to 47 + 12T
+     - CRC-32 of bytes 0 to 43 + 12T
+
+A frame of record format 1 has 3 + 3T/4 beats (771 at 1,024 tones, 51 at 64). Byte 21 of the header is the record format in both formats. The frame FIFO holds one frame of 771 beats at 1,024 tones (51 at 64), the longer of the two formats.

@@ -314,6 +314,11 @@ Register map
      - RW
      - 0
      - tone table, see below
+   * - 0xC000
+     - ``TRACK_TONE``
+     - RW
+     - 0
+     - per-tone tracking region, see Tracking registers
 
 Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by any write. An event in the cycle of the clearing write is counted, so the counter then reads 1.
 
@@ -459,6 +464,152 @@ The PPS qualifier and the armed start have their own page at 0x180 to 0x1FF. The
 The five PPS counters follow the same rules as the counters in the register map. Windows discarded by a counter load are counted in ``ABORTS``. ``PPS_CONTROL`` written with neither bit, and DISARM while no start is armed, are accepted and do nothing. ``PPS_CONFIG`` can be written at any time. A miss limit written while PPS is enabled applies from the next miss, and ENABLE takes effect in the cycle after the write, so a pulse counts only if it begins after that cycle. Write T before you arm, because the load uses the value held when the pulse qualifies.
 
 For two chips to start together, give both the same PPS settings, window length, delay and T, enable PPS, wait until ``PPS_STATUS`` shows locked, and arm both within the same second.
+
+Tracking registers
+------------------
+
+The tracking loop has its own page at 0x200 to 0x27F. Its rules are in the datapath chapter under Resonance tracking. Other offsets of the page are unmapped.
+
+.. list-table:: Tracking registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - ``TRACK_MODE``
+     - RW
+     - 0
+     - [1:0] mode (0 OFF, 1 RUN, 2 HOLD); reads the mode written last
+   * - 0x204
+     - ``TRACK_STATUS``
+     - RO
+     - 0
+     - [0] loop on for windows now starting, [1] tracking change in flight, [2] return to OFF pending, [3] tracking pass running
+   * - 0x208
+     - ``TRACK_SCALE``
+     - RW
+     - 0
+     - [4:0] scale shift S
+   * - 0x20C
+     - ``TRACK_GAIN``
+     - RW
+     - 2
+     - [3:0] gain shift G
+   * - 0x210
+     - ``TRACK_BOUND``
+     - RW
+     - 8
+     - [9:0] bound B in bins
+   * - 0x214
+     - ``TRACK_OUTLIER``
+     - RW
+     - 0x00080400
+     - [15:0] outlier limit L in 1/256 bin, [23:16] run count R (0 never re-acquires)
+   * - 0x218
+     - ``TRACK_STEP``
+     - RW
+     - 0x00002001
+     - [7:0] maximum step M in bins (1 to 255), [15:8] hysteresis H in 1/256 bin
+   * - 0x220
+     - ``TRACK_LANDINGS``
+     - RW
+     - 0
+     - tracking landings
+   * - 0x224
+     - ``TRACK_OUTLIERS``
+     - RW
+     - 0
+     - outlier records
+   * - 0x228
+     - ``TRACK_REACQUIRES``
+     - RW
+     - 0
+     - records taken after a run of outliers
+   * - 0x22C
+     - ``TRACK_BOUND_HITS``
+     - RW
+     - 0
+     - records whose estimate was limited by the bound
+
+The four counters follow the rules of the counters in the register map, except that the outlier, re-acquisition and bound-hit counters can count two records in one cycle, because the loop takes two tones a cycle. A clearing write in a cycle with two events reads 2. ``TRACK_LANDINGS`` counts in the first cycle of the channel sample of each tracking landing.
+
+Per-tone region
+~~~~~~~~~~~~~~~
+
+The per-tone region holds four words for each tone t at 0xC000 + 16t, for t below the tone count. Other addresses from 0xC000 on are unmapped.
+
+.. list-table:: Per-tone words
+   :header-rows: 1
+
+   * - Word
+     - Access
+     - Reset
+     - Fields
+   * - 0 (``TRACK_ETA``)
+     - RW
+     - 0
+     - [15:0] real part of eta_t, [31:16] imaginary part
+   * - 1 (``TRACK_ENABLE``)
+     - RW
+     - 0
+     - [0] loop enable of tone t
+   * - 2 (``TRACK_OFFSET``)
+     - RO
+     - 0
+     - [15:0] p_t, [31:16] a_t, each sign-extended to 16 bits
+   * - 3 (``TRACK_ESTIMATE``)
+     - RO
+     - 0
+     - f_t sign-extended to 32 bits
+
+Every access to the region waits as the datapath chapter states under Write rules, at most 3T/2 + 32 cycles. A write of word 2 or 3 is rejected with ``ADDRESS``. After a cancel, a_t reads as p_t. The values read change when the loop takes a window, as the datapath chapter describes.
+
+Tracking requests that are rejected
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Error bit
+   * - ``TRACK_MODE`` written with 3, or ``TRACK_STEP`` written with a maximum step of 0
+     - ``VALUE_REJECTED``
+   * - ``TRACK_MODE`` written with RUN or HOLD while a sweep runs, or ``SWEEP_CONTROL.GO`` while ``TRACK_MODE`` is not OFF or the loop is on
+     - ``SWEEP_REJECTED``
+   * - ``TRACK_MODE`` written with OFF while the loop is on and a change is pending, or with RUN or HOLD while the return to OFF is pending
+     - ``COMMIT_REJECTED``
+
+These rows come after the ``SWEEP_REJECTED`` row of the table of rejected requests and before the ``COMMIT_REJECTED`` row, in the order given. A rejected write changes nothing but its error bit.
+
+``STATUS`` shows the return to OFF as a change pending (bit 3) with neither pending swap nor pending new N, and shows staging busy (bit 4) during its pass and during a tracking pass. A tracking change is not a pending change in ``STATUS``, so a commit is accepted while one is in flight and cancels it.
+
+Tracking requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - commit while a tracking pass runs or its landing is pending
+     - the tracking change is cancelled; it lands at no start at or after the commit's decision index, and the commit's landing clears the loop
+   * - commit while the loop is working on a drain
+     - the window is not decided if the commit completes before its drain starts; otherwise no pass is asked for at t_r
+   * - settings landing and a tracking landing at one start
+     - both land; the epoch increments once and the window is flagged for the settings only
+   * - tracking landing due at a stop boundary
+     - it stays pending and lands at the next start from idle
+   * - restart, PPS start or counter load while a tracking change is in flight
+     - the change lands at the first presented start once its pass completes; discarded windows with the new count end the lockout
+   * - ``TRACK_MODE`` RUN or HOLD written while idle, no settings pending
+     - the loop is on from the next start
+   * - loop settings or per-tone writes during a drain
+     - they apply from the next drain
+   * - return to OFF while a tracking change is in flight
+     - the tracking change is cancelled as by a commit, and the return to OFF lands with a new epoch and clears the loop
 
 Changes
 -------

@@ -71,6 +71,19 @@ package tbx_pkg;
   // Output path timing in cycles
   localparam int unsigned LAT_QMON = 10;
 
+  // Resonance tracking
+  // TRACK_LEAD counts cycles from the first cycle of a drain to the cycle that asks for a
+  // tracking pass, beyond the T / 2 cycles of the drain itself.
+  localparam int unsigned TRACK_LEAD = 24;
+  localparam int unsigned TRACK_COUNT_BITS = 4;
+  localparam int unsigned TRACK_OFFSET_BITS = 11;
+  localparam int unsigned TRACK_ESTIMATE_BITS = 20;
+  localparam int unsigned TRACK_ERROR_BITS = 16;
+  localparam int unsigned TRACK_ERROR_SHIFT = 14;
+  localparam int unsigned ETA_BITS = 16;
+  localparam int unsigned TRACK_BOUND_BITS = 10;
+  localparam int unsigned RECORD_OFFSET_BITS = 16;
+
   // Flag byte
   localparam int unsigned FLAG_OVERRANGE = 0;
   localparam int unsigned FLAG_CLIP = 1;
@@ -79,6 +92,7 @@ package tbx_pkg;
   localparam int unsigned FLAG_GLITCH = 4;
   localparam int unsigned FLAG_SUBSTITUTED = 5;
   localparam int unsigned FLAG_WARMUP = 6;
+  localparam int unsigned FLAG_RETUNE = 7;
 
   // Input select
   typedef enum logic [1:0] {
@@ -93,6 +107,13 @@ package tbx_pkg;
     SEQ_RUNNING = 2'd1,
     SEQ_STOPPING = 2'd2
   } seq_state_e;
+
+  // Tracking mode
+  typedef enum logic [1:0] {
+    TRACK_OFF  = 2'd0,
+    TRACK_RUN  = 2'd1,
+    TRACK_HOLD = 2'd2
+  } track_mode_e;
 
   // Samples
   typedef struct packed {
@@ -173,6 +194,17 @@ package tbx_pkg;
     logic signed [31:0] dc_im;
   } fe_status_t;
 
+  // Tracking fields of a window start
+  // track: the loop is on for the window, so its frame has record format 1
+  // land: a tracking landing happened at this start
+  // clear: a host landing or the return to OFF happened at this start
+  typedef struct packed {
+    logic                        track;
+    logic [TRACK_COUNT_BITS-1:0] count;
+    logic                        land;
+    logic                        clear;
+  } track_tag_t;
+
   // Window descriptor
   typedef struct packed {
     logic [EPOCH_BITS-1:0]  epoch;
@@ -180,6 +212,7 @@ package tbx_pkg;
     logic [TIME_BITS-1:0]   timestamp;
     logic [SWEEP_BITS-1:0]  sweep;
     logic                   first;
+    track_tag_t             tag;
   } desc_t;
 
   // Frame header as handed to the output path
@@ -191,18 +224,112 @@ package tbx_pkg;
     logic [7:0]             win_flags;
     logic [SWEEP_BITS-1:0]  sweep;
     logic                   first;
+    logic                   format;
   } frame_hdr_t;
 
   // Tone record stream
   typedef struct packed {
-    logic                       valid;
-    logic                       first;
-    logic                       last;
-    frame_hdr_t                 hdr;
-    logic signed [ACC_BITS-1:0] i;
-    logic signed [ACC_BITS-1:0] q;
-    logic [7:0]                 flags;
+    logic                                 valid;
+    logic                                 first;
+    logic                                 last;
+    frame_hdr_t                           hdr;
+    logic signed [ACC_BITS-1:0]           i;
+    logic signed [ACC_BITS-1:0]           q;
+    logic [7:0]                           flags;
+    logic signed [RECORD_OFFSET_BITS-1:0] offset;
   } rec_t;
+
+  // Dumped accumulators of one tone
+  typedef struct packed {
+    logic                       sat;
+    logic signed [ACC_BITS-1:0] q;
+    logic signed [ACC_BITS-1:0] i;
+  } acc_result_t;
+
+  // Window as seen by the loop when its drain starts, or when it is discarded
+  // after_land: the start carried by the window's finish is a tracking landing
+  typedef struct packed {
+    track_tag_t tag;
+    logic       after_land;
+    logic [2:0] win_flags;
+  } track_win_t;
+
+  // Drain to the loop, pair k (tones 2k and 2k + 1) in the k-th cycle of the drain
+  typedef struct packed {
+    logic        valid;
+    logic        first;
+    logic        last;
+    track_win_t  win;
+    acc_result_t high;
+    acc_result_t low;
+  } drain_pair_t;
+
+  typedef struct packed {
+    logic                                 retune;
+    logic signed [RECORD_OFFSET_BITS-1:0] offset;
+    acc_result_t                          acc;
+  } track_result_t;
+
+  // Loop to the result buffer
+  typedef struct packed {
+    logic          valid;
+    logic          first;
+    logic          last;
+    track_result_t high;
+    track_result_t low;
+  } track_pair_t;
+
+  // Window discarded by an abort or a counter load
+  typedef struct packed {
+    logic       valid;
+    track_win_t win;
+  } track_discard_t;
+
+  // Loop settings
+  typedef struct packed {
+    logic [4:0]                  scale;
+    logic [3:0]                  gain;
+    logic [TRACK_BOUND_BITS-1:0] bound;
+    logic [15:0]                 outlier_limit;
+    logic [7:0]                  outlier_runs;
+    logic [7:0]                  step;
+    logic [7:0]                  hysteresis;
+  } track_cfg_t;
+
+  // Register file to loop
+  // hold: a host change or the return to OFF is pending
+  // cancel: a commit or the return to OFF completes in this cycle
+  // pass_read: the tracking pass asks for the decided offset of pass_tone
+  // region_*: access to the per-tone region, word 0 to 3 of a tone
+  typedef struct packed {
+    track_mode_e                mode;
+    track_cfg_t                 cfg;
+    logic                       hold;
+    logic                       cancel;
+    logic                       pass_read;
+    logic [TONE_INDEX_BITS-1:0] pass_tone;
+    logic                       region_access;
+    logic                       region_write;
+    logic [TONE_INDEX_BITS-1:0] region_tone;
+    logic [1:0]                 region_word;
+    logic [APB_DATA_BITS-1:0]   region_wdata;
+  } track_ctl_t;
+
+  // Loop to register file
+  // pass_offset: decided offset of the tone asked for two cycles before
+  // region_done: the region access completes in this cycle, with its read data
+  // outliers, reacquires, bound_hits: records counted in this cycle, 0 to 2 each
+  typedef struct packed {
+    logic                                request;
+    logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
+    logic                                region_done;
+    logic [APB_DATA_BITS-1:0]            region_rdata;
+    logic                                in_flight;
+    logic                                lockout;
+    logic [1:0]                          outliers;
+    logic [1:0]                          reacquires;
+    logic [1:0]                          bound_hits;
+  } track_status_t;
 
   // Sequencer requests and status
   typedef struct packed {
@@ -214,6 +341,10 @@ package tbx_pkg;
     logic [SWEEP_BITS-1:0]  sweep_pending;
     logic                   settings_ready;
     logic [DELAY_BITS-1:0]  delay;
+    logic                   change_track;
+    logic                   change_off;
+    logic                   change_cancel;
+    logic                   track_on_next;
   } time_req_t;
 
   typedef struct packed {
@@ -226,6 +357,8 @@ package tbx_pkg;
     logic [WINDOW_BITS-1:0] n_active;
     logic [SWEEP_BITS-1:0]  sweep_active;
     logic [TIME_BITS-1:0]   count;
+    logic                   track_landed;
+    logic                   track_on;
   } time_rsp_t;
 
   // Sweep sequencer interface
@@ -413,9 +546,13 @@ package tbx_pkg;
     logic hold;
   } time_flush_t;
 
-  // Frame length in beats
+  // Frame length in beats, for record format 0 (9 bytes) and 1 (12 bytes)
   function automatic int unsigned frame_beats(int unsigned tones);
     return 2 + (9 * tones) / AXIS_BYTES + 1;
+  endfunction
+
+  function automatic int unsigned frame_beats_tracked(int unsigned tones);
+    return 2 + (12 * tones) / AXIS_BYTES + 1;
   endfunction
 
 endpackage
