@@ -202,7 +202,8 @@ module tbx_demod
           n: desc_head.n,
           win_flags: '0,
           sweep: desc_head.sweep,
-          first: desc_head.first
+          first: desc_head.first,
+          format: 1'b0
       };
     end
     if (flags_final) begin

@@ -186,7 +186,8 @@ module tbx_result_buf
           hdr: rec_hdr,
           i: rec_result.i,
           q: rec_result.q,
-          flags: 8'(rec_result.sat) << FLAG_SATURATED
+          flags: 8'(rec_result.sat) << FLAG_SATURATED,
+          offset: '0
       };
 
 `ifndef SYNTHESIS
