@@ -27,5 +27,7 @@ rtl/tbx_demod_acc.sv
 rtl/tbx_result_buf.sv
 rtl/tbx_demod.sv
 rtl/tbx_qmon.sv
+rtl/tbx_track_tone.sv
+rtl/tbx_track.sv
 rtl/tbx_pkt.sv
 rtl/tbx_top.sv

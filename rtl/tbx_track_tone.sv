@@ -1,0 +1,328 @@
+// Tracking estimator of one tone
+
+module tbx_track_tone
+  import tbx_pkg::*;
+(
+    input  logic                                  clk,
+    input  track_cfg_t                            cfg,
+    input  logic                                  measured,
+    input  logic                                  decided,
+    input  logic                                  retune_window,
+    input  logic                                  window_clean,
+    input  acc_result_t                           acc_1,
+    input  logic signed [  TRACK_OFFSET_BITS-1:0] applied_3,
+    input  logic signed [  TRACK_OFFSET_BITS-1:0] decided_3,
+    input  logic signed [TRACK_ESTIMATE_BITS-1:0] estimate_3,
+    input  logic        [                    7:0] run_3,
+    input  logic signed [           ETA_BITS-1:0] eta_re_3,
+    input  logic signed [           ETA_BITS-1:0] eta_im_3,
+    input  logic                                  enable_3,
+    output logic                                  retune_3,
+    output logic                                  outlier_9,
+    output logic                                  reacquire_9,
+    output logic                                  bound_hit_11,
+    output logic                                  taken_11,
+    output logic signed [TRACK_ESTIMATE_BITS-1:0] estimate_11,
+    output logic signed [  TRACK_OFFSET_BITS-1:0] applied_14,
+    output logic signed [  TRACK_OFFSET_BITS-1:0] decided_14,
+    output logic signed [TRACK_ESTIMATE_BITS-1:0] estimate_14,
+    output logic        [                    7:0] run_14
+);
+
+  localparam int unsigned OFFSET_BITS = TRACK_OFFSET_BITS;
+  localparam int unsigned ESTIMATE_BITS = TRACK_ESTIMATE_BITS;
+  localparam int unsigned RUN_BITS = 8;
+  localparam int unsigned BIN_SHIFT = 8;
+  localparam int unsigned PRODUCT_BITS = 2 * ETA_BITS;
+  localparam int unsigned SUM_BITS = PRODUCT_BITS + 1;
+  localparam int unsigned ROUNDED_BITS = SUM_BITS - TRACK_ERROR_SHIFT + 1;
+  localparam int unsigned LIMIT_BITS = TRACK_ERROR_BITS + 2;
+  localparam int unsigned SCALED_BITS = OFFSET_BITS + BIN_SHIFT;
+  localparam int unsigned DIFF_BITS = ESTIMATE_BITS + 1;
+  localparam int unsigned STEP_BITS = DIFF_BITS + 1;
+  localparam int unsigned UPDATE_BITS = STEP_BITS + 1;
+  localparam int unsigned JUMP_BITS = DIFF_BITS - BIN_SHIFT;
+  localparam int unsigned MOVE_BITS = JUMP_BITS + 1;
+  localparam int unsigned HALF_BIN = 1 << (BIN_SHIFT - 1);
+
+  localparam logic [RUN_BITS-1:0] RUN_MAX = '1;
+
+  typedef logic signed [OFFSET_BITS-1:0] offset_t;
+  typedef logic signed [ESTIMATE_BITS-1:0] estimate_t;
+  typedef logic signed [TRACK_ERROR_BITS-1:0] error_t;
+  typedef logic signed [DIFF_BITS-1:0] diff_t;
+
+  // Scaled record and error
+  logic signed [   ACC_BITS-1:0] scaled_i_2;
+  logic signed [   ACC_BITS-1:0] scaled_q_2;
+  logic                          saturated_2;
+  error_t                        zs_re_3;
+  error_t                        zs_im_3;
+  logic                          saturated_3;
+  logic signed [PRODUCT_BITS-1:0] product_a_4;
+  logic signed [PRODUCT_BITS-1:0] product_b_4;
+  logic signed [    SUM_BITS-1:0] sum_5;
+  logic signed [ROUNDED_BITS-2:0] wide_error_6;
+  error_t                        error_6;
+  error_t                        error_7;
+  logic                          error_ok_7;
+
+  // Tone state carried along
+  offset_t                       applied_q          [4:13];
+  offset_t                       decided_q          [4:13];
+  estimate_t                     estimate_q         [4:10];
+  logic        [   RUN_BITS-1:0] run_q              [4:8];
+  logic        [   RUN_BITS-1:0] run_new_9;
+  logic        [   RUN_BITS-1:0] run_new_q          [9:13];
+  estimate_t                     estimate_new_q     [12:13];
+  diff_t                         base_q             [4:7];
+  logic                          screen_q           [4:7];
+
+  // Estimate update
+  logic signed [  SCALED_BITS:0] target_8;
+  diff_t                         diff_8;
+  logic                          usable_8;
+  logic                          outlier_8;
+  logic        [   RUN_BITS-1:0] run_next;
+  logic        [ESTIMATE_BITS-1:0] bound;
+  logic signed [  SCALED_BITS:0] target_9;
+  logic signed [    STEP_BITS-1:0] step_9;
+  logic                          target_high_9;
+  logic                          target_low_9;
+  logic                          usable_9;
+  logic signed [    STEP_BITS-1:0] update_10;
+  estimate_t                     target_limited_10;
+  logic                          target_hit_10;
+  logic                          usable_10;
+  logic                          reacquire_10;
+  logic                          update_high_10;
+  logic                          update_low_10;
+  estimate_t                     update_limited_10;
+
+  // Decision
+  diff_t                         distance_12;
+  logic                          taken_12;
+  logic        [    DIFF_BITS-1:0] threshold;
+  logic                          far_13;
+  logic signed [    JUMP_BITS-1:0] jump_13;
+  logic                          taken_13;
+  logic signed [    MOVE_BITS-1:0] step_limit;
+  offset_t                       move_up_13;
+  offset_t                       move_down_13;
+  offset_t                       move_jump_13;
+  offset_t                       moved_13;
+
+  // Clamp a 32-bit value to 16 bits
+  function automatic error_t saturate(input logic signed [ACC_BITS-1:0] value);
+    if (value[ACC_BITS-1:TRACK_ERROR_BITS-1] == '0 || value[ACC_BITS-1:TRACK_ERROR_BITS-1] == '1) begin
+      return error_t'(value);
+    end
+    return value[ACC_BITS-1] ? {1'b1, {(TRACK_ERROR_BITS - 1) {1'b0}}}
+        : {1'b0, {(TRACK_ERROR_BITS - 1) {1'b1}}};
+  endfunction
+
+  // Clamp the rounded sum to 16 bits
+  function automatic error_t saturate_error(input logic signed [ROUNDED_BITS-2:0] value);
+    if (value[ROUNDED_BITS-2:TRACK_ERROR_BITS-1] == '0 || value[ROUNDED_BITS-2:TRACK_ERROR_BITS-1] == '1) begin
+      return error_t'(value);
+    end
+    return value[ROUNDED_BITS-2] ? {1'b1, {(TRACK_ERROR_BITS - 1) {1'b0}}}
+        : {1'b0, {(TRACK_ERROR_BITS - 1) {1'b1}}};
+  endfunction
+
+  // Stage 1: scale I and Q
+  always_ff @(posedge clk) begin
+    scaled_i_2  <= $signed(acc_1.i) >>> cfg.scale;
+    scaled_q_2  <= $signed(acc_1.q) >>> cfg.scale;
+    saturated_2 <= acc_1.sat;
+  end
+
+  // Stage 2: saturate to 16 bits
+  always_ff @(posedge clk) begin
+    zs_re_3     <= saturate(scaled_i_2);
+    zs_im_3     <= saturate(scaled_q_2);
+    saturated_3 <= saturated_2;
+  end
+
+  // Stage 3: the two products of Im(eta zs), and 256 p - f
+  assign retune_3 = retune_window && (decided_3 != applied_3);
+
+  always_ff @(posedge clk) begin
+    product_a_4 <= eta_re_3 * zs_im_3;
+    product_b_4 <= eta_im_3 * zs_re_3;
+  end
+
+  // Carry the state to where it is used
+  always_ff @(posedge clk) begin
+    base_q[4] <= DIFF_BITS'($signed({applied_3, BIN_SHIFT'(0)})) - DIFF_BITS'(estimate_3);
+    screen_q[4] <= measured && window_clean && enable_3 && !saturated_3 && !retune_3;
+    applied_q[4] <= applied_3;
+    decided_q[4] <= decided_3;
+    estimate_q[4] <= estimate_3;
+    run_q[4] <= run_3;
+    for (int stage = 5; stage <= 13; stage++) begin
+      applied_q[stage] <= applied_q[stage-1];
+      decided_q[stage] <= decided_q[stage-1];
+    end
+    for (int stage = 5; stage <= 10; stage++) begin
+      estimate_q[stage] <= estimate_q[stage-1];
+    end
+    for (int stage = 5; stage <= 8; stage++) begin
+      run_q[stage] <= run_q[stage-1];
+    end
+    for (int stage = 5; stage <= 7; stage++) begin
+      base_q[stage]   <= base_q[stage-1];
+      screen_q[stage] <= screen_q[stage-1];
+    end
+    for (int stage = 10; stage <= 13; stage++) begin
+      run_new_q[stage] <= run_new_q[stage-1];
+    end
+    estimate_new_q[12] <= estimate_11;
+    estimate_new_q[13] <= estimate_new_q[12];
+    run_new_q[9] <= run_new_9;
+  end
+
+  // Stage 4: add the products
+  always_ff @(posedge clk) begin
+    sum_5 <= SUM_BITS'(product_a_4) + SUM_BITS'(product_b_4);
+  end
+
+  // Stage 5: round at bit 14, as (sum >>> 13 + 1) >>> 1
+  always_ff @(posedge clk) begin
+    wide_error_6 <= (ROUNDED_BITS - 1)'((ROUNDED_BITS'(sum_5 >>> (TRACK_ERROR_SHIFT - 1))
+        + ROUNDED_BITS'(1)) >>> 1);
+  end
+
+  // Stage 6: saturate e and test it against the outlier limit
+  assign error_6 = saturate_error(wide_error_6);
+
+  always_ff @(posedge clk) begin
+    error_7 <= error_6;
+    error_ok_7 <= (LIMIT_BITS'(error_6) <= $signed({2'b00, cfg.outlier_limit}))
+        && (LIMIT_BITS'(error_6) >= -$signed({2'b00, cfg.outlier_limit}));
+  end
+
+  // Stage 7: 256 p + e and 256 p + e - f, and sort the record
+  always_ff @(posedge clk) begin
+    target_8  <= (SCALED_BITS + 1)'($signed({applied_q[7], BIN_SHIFT'(0)}))
+        + (SCALED_BITS + 1)'(error_7);
+    diff_8    <= base_q[7] + DIFF_BITS'(error_7);
+    usable_8  <= screen_q[7] && error_ok_7;
+    outlier_8 <= screen_q[7] && !error_ok_7;
+  end
+
+  // Stage 8: 2 (256 p + e - f) >>> G, the outlier run and the bound tests of 256 p + e
+  assign run_next = (run_q[8] == RUN_MAX) ? RUN_MAX : run_q[8] + 1'b1;
+  assign bound = ESTIMATE_BITS'({cfg.bound, BIN_SHIFT'(0)});
+
+  always_ff @(posedge clk) begin
+    step_9 <= $signed({diff_8, 1'b0}) >>> cfg.gain;
+    outlier_9 <= outlier_8;
+    reacquire_9 <= outlier_8 && (cfg.outlier_runs != '0) && (run_next >= cfg.outlier_runs);
+    usable_9 <= usable_8;
+    target_9 <= target_8;
+    target_high_9 <= target_8 > (SCALED_BITS + 1)'($signed(bound));
+    target_low_9 <= target_8 < -(SCALED_BITS + 1)'($signed(bound));
+  end
+
+  always_comb begin
+    if (usable_8 || (outlier_8 && (cfg.outlier_runs != '0) && (run_next >= cfg.outlier_runs))) begin
+      run_new_9 = '0;
+    end else if (outlier_8) begin
+      run_new_9 = run_next;
+    end else begin
+      run_new_9 = run_q[8];
+    end
+  end
+
+  // Stage 9: f + rnd(256 p + e - f, G), taken as (2 f + (2 d >>> G) + 1) >>> 1
+  always_ff @(posedge clk) begin
+    update_10 <= STEP_BITS'((UPDATE_BITS'($signed({estimate_q[9], 1'b0})) + UPDATE_BITS'(step_9)
+        + UPDATE_BITS'(1)) >>> 1);
+    target_hit_10 <= target_high_9 || target_low_9;
+    if (target_high_9) begin
+      target_limited_10 <= $signed(bound);
+    end else if (target_low_9) begin
+      target_limited_10 <= -$signed(bound);
+    end else begin
+      target_limited_10 <= estimate_t'(target_9);
+    end
+    usable_10 <= usable_9;
+    reacquire_10 <= reacquire_9;
+  end
+
+  // Stage 10: clamp the new estimate and pick it
+  assign update_high_10 = update_10 > STEP_BITS'($signed(bound));
+  assign update_low_10 = update_10 < -STEP_BITS'($signed(bound));
+
+  always_comb begin
+    if (update_high_10) begin
+      update_limited_10 = $signed(bound);
+    end else if (update_low_10) begin
+      update_limited_10 = -$signed(bound);
+    end else begin
+      update_limited_10 = estimate_t'(update_10);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reacquire_10) begin
+      estimate_11  <= target_limited_10;
+      bound_hit_11 <= target_hit_10;
+    end else if (usable_10) begin
+      estimate_11  <= update_limited_10;
+      bound_hit_11 <= update_high_10 || update_low_10;
+    end else begin
+      estimate_11  <= estimate_q[10];
+      bound_hit_11 <= 1'b0;
+    end
+    taken_11 <= usable_10 || reacquire_10;
+  end
+
+  // Stage 11: distance of the estimate from the applied bin
+  always_ff @(posedge clk) begin
+    distance_12 <= DIFF_BITS'(estimate_11) - DIFF_BITS'($signed({applied_q[11], BIN_SHIFT'(0)}));
+    taken_12 <= taken_11;
+  end
+
+  // Stage 12: hysteresis test and the bin of the estimate relative to p
+  assign threshold = DIFF_BITS'(HALF_BIN) + DIFF_BITS'(cfg.hysteresis);
+
+  always_ff @(posedge clk) begin
+    far_13 <= (distance_12 > $signed(threshold)) || (distance_12 < -$signed(threshold));
+    jump_13 <= JUMP_BITS'((distance_12 + $signed(DIFF_BITS'(HALF_BIN))) >>> BIN_SHIFT);
+    taken_13 <= taken_12;
+  end
+
+  // Stage 13: limit the move to M bins
+  // The three sums are formed in 11 bits. The one that is picked always lies between p and the
+  // estimate's bin, so it fits.
+  assign step_limit = $signed({{(MOVE_BITS - 8) {1'b0}}, cfg.step});
+  assign move_up_13 = applied_q[13] + offset_t'(step_limit);
+  assign move_down_13 = applied_q[13] - offset_t'(step_limit);
+  assign move_jump_13 = applied_q[13] + offset_t'(jump_13);
+
+  always_comb begin
+    if (MOVE_BITS'(jump_13) > step_limit) begin
+      moved_13 = move_up_13;
+    end else if (MOVE_BITS'(jump_13) < -step_limit) begin
+      moved_13 = move_down_13;
+    end else begin
+      moved_13 = move_jump_13;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    applied_14  <= applied_q[13];
+    estimate_14 <= estimate_new_q[13];
+    run_14      <= run_new_q[13];
+    if (!decided) begin
+      decided_14 <= decided_q[13];
+    end else if (taken_13 && far_13) begin
+      decided_14 <= moved_13;
+    end else begin
+      decided_14 <= applied_q[13];
+    end
+  end
+
+endmodule
