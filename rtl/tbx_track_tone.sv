@@ -33,9 +33,12 @@ module tbx_track_tone
   localparam int unsigned ESTIMATE_BITS = TRACK_ESTIMATE_BITS;
   localparam int unsigned RUN_BITS = 8;
   localparam int unsigned BIN_SHIFT = 8;
-  localparam int unsigned PRODUCT_BITS = 2 * ETA_BITS;
-  localparam int unsigned SUM_BITS = PRODUCT_BITS + 1;
-  localparam int unsigned ROUNDED_BITS = SUM_BITS - TRACK_ERROR_SHIFT + 1;
+  localparam int unsigned BYTE_BITS = 8;
+  localparam int unsigned PIECE_BITS = ETA_BITS + BYTE_BITS;
+  localparam int unsigned UPPER_BITS = PIECE_BITS + 2;
+  localparam int unsigned SUM_BITS = 2 * ETA_BITS + 1;
+  localparam int unsigned ROUNDED_BITS = SUM_BITS - TRACK_ERROR_SHIFT;
+  localparam int unsigned HALF_ERROR = 1 << (TRACK_ERROR_SHIFT - 1);
   localparam int unsigned LIMIT_BITS = TRACK_ERROR_BITS + 2;
   localparam int unsigned SCALED_BITS = OFFSET_BITS + BIN_SHIFT;
   localparam int unsigned DIFF_BITS = ESTIMATE_BITS + 1;
@@ -59,10 +62,14 @@ module tbx_track_tone
   error_t                        zs_re_3;
   error_t                        zs_im_3;
   logic                          saturated_3;
-  logic signed [PRODUCT_BITS-1:0] product_a_4;
-  logic signed [PRODUCT_BITS-1:0] product_b_4;
-  logic signed [    SUM_BITS-1:0] sum_5;
-  logic signed [ROUNDED_BITS-2:0] wide_error_6;
+  logic signed [   PIECE_BITS-1:0] piece_a_high_4;
+  logic signed [   PIECE_BITS-1:0] piece_a_low_4;
+  logic signed [   PIECE_BITS-1:0] piece_b_high_4;
+  logic signed [   PIECE_BITS-1:0] piece_b_low_4;
+  logic signed [     PIECE_BITS:0] high_sum_5;
+  logic signed [     PIECE_BITS:0] low_sum_5;
+  logic signed [ UPPER_BITS-1:0] upper_5;
+  logic signed [ROUNDED_BITS-1:0] wide_error_6;
   error_t                        error_6;
   error_t                        error_7;
   logic                          error_ok_7;
@@ -122,11 +129,12 @@ module tbx_track_tone
   endfunction
 
   // Clamp the rounded sum to 16 bits
-  function automatic error_t saturate_error(input logic signed [ROUNDED_BITS-2:0] value);
-    if (value[ROUNDED_BITS-2:TRACK_ERROR_BITS-1] == '0 || value[ROUNDED_BITS-2:TRACK_ERROR_BITS-1] == '1) begin
+  function automatic error_t saturate_error(input logic signed [ROUNDED_BITS-1:0] value);
+    if (value[ROUNDED_BITS-1:TRACK_ERROR_BITS-1] == '0
+        || value[ROUNDED_BITS-1:TRACK_ERROR_BITS-1] == '1) begin
       return error_t'(value);
     end
-    return value[ROUNDED_BITS-2] ? {1'b1, {(TRACK_ERROR_BITS - 1) {1'b0}}}
+    return value[ROUNDED_BITS-1] ? {1'b1, {(TRACK_ERROR_BITS - 1) {1'b0}}}
         : {1'b0, {(TRACK_ERROR_BITS - 1) {1'b1}}};
   endfunction
 
@@ -144,12 +152,15 @@ module tbx_track_tone
     saturated_3 <= saturated_2;
   end
 
-  // Stage 3: the two products of Im(eta zs), and 256 p - f
+  // Stage 3: the pieces of both products of Im(eta zs), and 256 p - f
   assign retune_3 = retune_window && (decided_3 != applied_3);
 
+  // Multiply eta by the high byte (signed) and the low byte (unsigned) of zs apart
   always_ff @(posedge clk) begin
-    product_a_4 <= eta_re_3 * zs_im_3;
-    product_b_4 <= eta_im_3 * zs_re_3;
+    piece_a_high_4 <= eta_re_3 * $signed(zs_im_3[TRACK_ERROR_BITS-1:BYTE_BITS]);
+    piece_a_low_4  <= eta_re_3 * $signed({1'b0, zs_im_3[BYTE_BITS-1:0]});
+    piece_b_high_4 <= eta_im_3 * $signed(zs_re_3[TRACK_ERROR_BITS-1:BYTE_BITS]);
+    piece_b_low_4  <= eta_im_3 * $signed({1'b0, zs_re_3[BYTE_BITS-1:0]});
   end
 
   // Carry the state to where it is used
@@ -182,15 +193,19 @@ module tbx_track_tone
     run_new_q[9] <= run_new_9;
   end
 
-  // Stage 4: add the products
+  // Stage 4: add the high pieces, and the low pieces with the rounding half
   always_ff @(posedge clk) begin
-    sum_5 <= SUM_BITS'(product_a_4) + SUM_BITS'(product_b_4);
+    high_sum_5 <= (PIECE_BITS + 1)'(piece_a_high_4) + (PIECE_BITS + 1)'(piece_b_high_4);
+    low_sum_5 <= (PIECE_BITS + 1)'(piece_a_low_4) + (PIECE_BITS + 1)'(piece_b_low_4)
+        + (PIECE_BITS + 1)'(HALF_ERROR);
   end
 
-  // Stage 5: round at bit 14, as (sum >>> 13 + 1) >>> 1
+  // Stage 5: join the halves above bit 8 and keep the sum from bit 14 up
+  // The low 8 bits of the low half cannot carry into bit 14, so they are left out.
+  assign upper_5 = UPPER_BITS'(high_sum_5) + UPPER_BITS'(low_sum_5 >>> BYTE_BITS);
+
   always_ff @(posedge clk) begin
-    wide_error_6 <= (ROUNDED_BITS - 1)'((ROUNDED_BITS'(sum_5 >>> (TRACK_ERROR_SHIFT - 1))
-        + ROUNDED_BITS'(1)) >>> 1);
+    wide_error_6 <= ROUNDED_BITS'(upper_5 >>> (TRACK_ERROR_SHIFT - BYTE_BITS));
   end
 
   // Stage 6: saturate e and test it against the outlier limit
