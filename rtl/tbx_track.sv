@@ -170,6 +170,9 @@ module tbx_track
   logic                                   region_commit;
   logic                                   region_done;
   logic                                   region_write;
+  logic          [               1:0]   region_word_q;
+  logic                                   region_lane_q;
+  logic                                   region_valid_q;
   logic          [1:0][OFFSET_BITS-1:0]   region_slot_q;
   estimate_t                              region_estimate_q;
   logic          [1:0][OFFSET_BITS-1:0]   region_slot;
@@ -463,7 +466,7 @@ module tbx_track
   assign region_commit = region_state_q == REGION_COMMIT;
   assign region_done = region_commit;
   assign region_write = region_commit && ctl.region_write
-      && ((ctl.region_word == WORD_ETA) || (ctl.region_word == WORD_ENABLE));
+      && ((region_word_q == WORD_ETA) || (region_word_q == WORD_ENABLE));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,6 +490,9 @@ module tbx_track
 
   always_ff @(posedge clk) begin
     if (region_state_q == REGION_CAPTURE) begin
+      region_word_q <= ctl.region_word;
+      region_lane_q <= region_lane;
+      region_valid_q <= state_valid_q[region_pair] && !(taken && taken_clear);
       region_slot_q <= region_word[region_lane].slot;
       region_estimate_q <= region_word[region_lane].estimate;
       region_param_q <= param_valid_q[region_pair] ? pair_param_t'(param_rdata[region_pair[0]])
@@ -497,11 +503,11 @@ module tbx_track
   // Merge the written field into the pair's parameters
   always_comb begin
     region_merged = region_param_q;
-    if (ctl.region_word == WORD_ETA) begin
-      region_merged[region_lane].eta_re = ctl.region_wdata[ETA_BITS-1:0];
-      region_merged[region_lane].eta_im = ctl.region_wdata[2*ETA_BITS-1:ETA_BITS];
+    if (region_word_q == WORD_ETA) begin
+      region_merged[region_lane_q].eta_re = ctl.region_wdata[ETA_BITS-1:0];
+      region_merged[region_lane_q].eta_im = ctl.region_wdata[2*ETA_BITS-1:ETA_BITS];
     end else begin
-      region_merged[region_lane].enable = ctl.region_wdata[0];
+      region_merged[region_lane_q].enable = ctl.region_wdata[0];
     end
   end
 
@@ -514,12 +520,14 @@ module tbx_track
   end
 
   // Read value with the loop state as it is in the commit cycle
-  assign region_slot = state_valid_q[region_pair] ? region_slot_q : '0;
-  assign region_estimate = state_valid_q[region_pair] ? region_estimate_q : '0;
-  assign region_tone_param = region_param_q[region_lane];
+  // The valid bit is taken in the capture cycle together with a clearing discard of that cycle,
+  // which is the only way it can change before the commit.
+  assign region_slot = region_valid_q ? region_slot_q : '0;
+  assign region_estimate = region_valid_q ? region_estimate_q : '0;
+  assign region_tone_param = region_param_q[region_lane_q];
 
   always_comb begin
-    unique case (ctl.region_word)
+    unique case (region_word_q)
       WORD_ETA: region_value = {region_tone_param.eta_im, region_tone_param.eta_re};
       WORD_ENABLE: region_value = APB_DATA_BITS'(region_tone_param.enable);
       WORD_OFFSET:
