@@ -100,101 +100,101 @@ module tbx_track
   } region_state_e;
 
   // Global loop state
-  logic                                   lockout_q;
-  logic                                   cancelled_q;
-  logic                                   select_q;
-  logic          [TRACK_COUNT_BITS-1:0]   landing_count_q;
-  logic          [           PAIRS-1:0]   state_valid_q;
-  logic          [           PAIRS-1:0]   param_valid_q;
+  logic                                                  lockout_q;
+  logic                                                  cancelled_q;
+  logic                                                  select_q;
+  logic          [TRACK_COUNT_BITS-1:0]                  landing_count_q;
+  logic          [           PAIRS-1:0]                  state_valid_q;
+  logic          [           PAIRS-1:0]                  param_valid_q;
 
   // Taking a window
-  logic                                   take_drain;
-  logic                                   taken;
-  logic                                   taken_clear;
-  logic          [TRACK_COUNT_BITS-1:0]   taken_count;
-  logic                                   lockout_kept;
-  logic                                   landing;
-  logic                                   measured;
-  window_t                                window_q;
+  logic                                                  take_drain;
+  logic                                                  taken;
+  logic                                                  taken_clear;
+  logic          [TRACK_COUNT_BITS-1:0]                  taken_count;
+  logic                                                  lockout_kept;
+  logic                                                  landing;
+  logic                                                  measured;
+  window_t                                               window_q;
 
   // Drain pipeline
-  logic          [       PAIR_BITS-1:0]   next_pair_q;
-  logic          [       PAIR_BITS-1:0]   entry_pair;
-  mark_t                                  mark_q        [1:STAGE_WRITE];
-  acc_result_t   [           LANES-1:0]   acc_q         [1:STAGE_STATE];
-  logic                                   state_valid_2;
-  logic                                   param_valid_2;
-  pair_state_t                            state_3;
-  pair_param_t                            param_3;
-  offset_t                                applied_3     [LANES];
-  offset_t                                decided_3     [LANES];
-  logic                                   retune_3      [LANES];
-  track_result_t                          out_low_q;
-  track_result_t                          out_high_q;
-  logic                                   outlier_9     [LANES];
-  logic                                   reacquire_9   [LANES];
-  logic                                   bound_hit_11  [LANES];
-  logic                                   taken_11      [LANES];
-  estimate_t                              estimate_11   [LANES];
-  offset_t                                applied_14    [LANES];
-  offset_t                                decided_14    [LANES];
-  estimate_t                              estimate_14   [LANES];
-  logic          [        RUN_BITS-1:0]   run_14        [LANES];
-  pair_state_t                            write_state;
-  logic                                   moves_14;
-  logic                                   any_move_q;
+  logic          [       PAIR_BITS-1:0]                  next_pair_q;
+  logic          [       PAIR_BITS-1:0]                  entry_pair;
+  mark_t                                                 mark_q            [1:STAGE_WRITE];
+  acc_result_t   [           LANES-1:0]                  acc_q             [1:STAGE_STATE];
+  logic                                                  state_valid_2;
+  logic                                                  param_valid_2;
+  pair_state_t                                           state_3;
+  pair_param_t                                           param_3;
+  offset_t                                               applied_3         [        LANES];
+  offset_t                                               decided_3         [        LANES];
+  logic                                                  retune_3          [        LANES];
+  track_result_t                                         out_low_q;
+  track_result_t                                         out_high_q;
+  logic                                                  outlier_9         [        LANES];
+  logic                                                  reacquire_9       [        LANES];
+  logic                                                  bound_hit_11      [        LANES];
+  logic                                                  taken_11          [        LANES];
+  estimate_t                                             estimate_11       [        LANES];
+  offset_t                                               applied_14        [        LANES];
+  offset_t                                               decided_14        [        LANES];
+  estimate_t                                             estimate_14       [        LANES];
+  logic          [        RUN_BITS-1:0]                  run_14            [        LANES];
+  pair_state_t                                           write_state;
+  logic                                                  moves_14;
+  logic                                                  any_move_q;
 
   // Request and busy span
-  logic          [       LEAD_BITS-1:0]   lead_q;
-  logic                                   at_request;
-  logic                                   request;
-  logic                                   drain_busy_q;
-  logic          [       PASS_BITS-1:0]   pass_left_q;
-  logic                                   busy;
+  logic          [       LEAD_BITS-1:0]                  lead_q;
+  logic                                                  at_request;
+  logic                                                  request;
+  logic                                                  drain_busy_q;
+  logic          [       PASS_BITS-1:0]                  pass_left_q;
+  logic                                                  busy;
 
   // Tracking pass reads
-  logic          [       PAIR_BITS-1:0]   pass_pair;
-  logic                                   pass_read_q;
-  logic                                   pass_lane_q;
-  logic                                   pass_bank_q;
-  logic                                   pass_valid_q;
-  pair_state_t                            pass_word;
-  offset_t                                pass_offset_q;
+  logic          [       PAIR_BITS-1:0]                  pass_pair;
+  logic                                                  pass_read_q;
+  logic                                                  pass_lane_q;
+  logic                                                  pass_bank_q;
+  logic                                                  pass_valid_q;
+  pair_state_t                                           pass_word;
+  offset_t                                               pass_offset_q;
 
   // Region access
-  region_state_e                          region_state_q;
-  logic                                   region_done_q;
-  logic          [       PAIR_BITS-1:0]   region_pair;
-  logic                                   region_lane;
-  logic                                   region_start;
-  logic                                   region_commit;
-  logic                                   region_done;
-  logic                                   region_write;
-  logic          [               1:0]   region_word_q;
-  logic                                   region_lane_q;
-  logic                                   region_valid_q;
-  logic          [1:0][OFFSET_BITS-1:0]   region_slot_q;
-  estimate_t                              region_estimate_q;
-  logic          [1:0][OFFSET_BITS-1:0]   region_slot;
-  estimate_t                              region_estimate;
-  pair_state_t                            region_word;
-  pair_param_t                            region_param_q;
-  pair_param_t                            region_merged;
-  tone_param_t                            region_tone_param;
-  logic          [   APB_DATA_BITS-1:0]   region_value;
+  region_state_e                                         region_state_q;
+  logic                                                  region_done_q;
+  logic          [       PAIR_BITS-1:0]                  region_pair;
+  logic                                                  region_lane;
+  logic                                                  region_start;
+  logic                                                  region_commit;
+  logic                                                  region_done;
+  logic                                                  region_write;
+  logic          [                 1:0]                  region_word_q;
+  logic                                                  region_lane_q;
+  logic                                                  region_valid_q;
+  logic          [                 1:0][OFFSET_BITS-1:0] region_slot_q;
+  estimate_t                                             region_estimate_q;
+  logic          [                 1:0][OFFSET_BITS-1:0] region_slot;
+  estimate_t                                             region_estimate;
+  pair_state_t                                           region_read_word;
+  pair_param_t                                           region_param_q;
+  pair_param_t                                           region_merged;
+  tone_param_t                                           region_tone_param;
+  logic          [   APB_DATA_BITS-1:0]                  region_value;
 
   // State and parameter RAM banks
-  logic          [           BANKS-1:0]   drain_read_here;
-  logic          [           BANKS-1:0]   drain_write_here;
-  logic          [           BANKS-1:0]   pass_here;
-  logic          [           BANKS-1:0]   region_read_here;
-  logic          [           BANKS-1:0]   region_write_here;
-  logic          [           BANKS-1:0]   state_en;
-  logic          [           BANKS-1:0]   param_en;
-  logic          [  BANK_ADDR_BITS-1:0]   state_addr    [BANKS];
-  logic          [  BANK_ADDR_BITS-1:0]   param_addr    [BANKS];
-  logic          [      STATE_BITS-1:0]   state_rdata   [BANKS];
-  logic          [      PARAM_BITS-1:0]   param_rdata   [BANKS];
+  logic          [           BANKS-1:0]                  drain_read_here;
+  logic          [           BANKS-1:0]                  drain_write_here;
+  logic          [           BANKS-1:0]                  pass_here;
+  logic          [           BANKS-1:0]                  region_read_here;
+  logic          [           BANKS-1:0]                  region_write_here;
+  logic          [           BANKS-1:0]                  state_en;
+  logic          [           BANKS-1:0]                  param_en;
+  logic          [  BANK_ADDR_BITS-1:0]                  state_addr        [        BANKS];
+  logic          [  BANK_ADDR_BITS-1:0]                  param_addr        [        BANKS];
+  logic          [      STATE_BITS-1:0]                  state_rdata       [        BANKS];
+  logic          [      PARAM_BITS-1:0]                  param_rdata       [        BANKS];
 
   // Offset a tone shows as decided, p after a cancel or while no change is in flight
   function automatic offset_t shown_decided(input logic [1:0][OFFSET_BITS-1:0] slot,
@@ -260,14 +260,14 @@ module tbx_track
     if (!rst_n) begin
       window_q <= '0;
     end else if (take_drain) begin
-      window_q.track    <= drain.win.tag.track;
+      window_q.track <= drain.win.tag.track;
       window_q.measured <= measured;
-      window_q.decided  <= measured && !(lockout_kept && !landing);
+      window_q.decided <= measured && !(lockout_kept && !landing);
       window_q.retune   <= drain.win.tag.track && lockout_kept
           && (drain.win.tag.land || drain.win.after_land);
-      window_q.clean    <= drain.win.win_flags == '0;
-      window_q.count    <= drain.win.tag.count;
-      window_q.cfg      <= ctl.cfg;
+      window_q.clean <= drain.win.win_flags == '0;
+      window_q.count <= drain.win.tag.count;
+      window_q.cfg <= ctl.cfg;
     end
   end
 
@@ -353,14 +353,14 @@ module tbx_track
         .run_14       (run_14[lane])
     );
 
-    // Stage 14: the new state word
+    // Stage 14: form the new state word
     assign write_state[lane].run = run_14[lane];
     assign write_state[lane].estimate = estimate_14[lane];
     assign write_state[lane].slot[0] = select_q ? decided_14[lane] : applied_14[lane];
     assign write_state[lane].slot[1] = select_q ? applied_14[lane] : decided_14[lane];
   end
 
-  // Stage 3: the record with the offset in force and its retune bit
+  // Stage 3: send the record on with the offset in force and its retune bit
   always_ff @(posedge clk) begin
     out_low_q.acc     <= acc_q[STAGE_STATE][0];
     out_high_q.acc    <= acc_q[STAGE_STATE][1];
@@ -450,8 +450,8 @@ module tbx_track
     if (!rst_n) begin
       pass_offset_q <= '0;
     end else if (pass_read_q) begin
-      pass_offset_q <= pass_valid_q
-          ? shown_decided(pass_word[pass_lane_q].slot, lockout_q && !cancelled_q, select_q) : '0;
+      pass_offset_q <= pass_valid_q ?
+          shown_decided(pass_word[pass_lane_q].slot, lockout_q && !cancelled_q, select_q) : '0;
     end
   end
 
@@ -486,15 +486,15 @@ module tbx_track
     end
   end
 
-  assign region_word = pair_state_t'(state_rdata[region_pair[0]]);
+  assign region_read_word = pair_state_t'(state_rdata[region_pair[0]]);
 
   always_ff @(posedge clk) begin
     if (region_state_q == REGION_CAPTURE) begin
       region_word_q <= ctl.region_word;
       region_lane_q <= region_lane;
       region_valid_q <= state_valid_q[region_pair] && !(taken && taken_clear);
-      region_slot_q <= region_word[region_lane].slot;
-      region_estimate_q <= region_word[region_lane].estimate;
+      region_slot_q <= region_read_word[region_lane].slot;
+      region_estimate_q <= region_read_word[region_lane].estimate;
       region_param_q <= param_valid_q[region_pair] ? pair_param_t'(param_rdata[region_pair[0]])
           : '0;
     end
@@ -597,15 +597,15 @@ module tbx_track
     );
   end
 
-  // Status to the register file
+  // Report to the register file
   always_comb begin
-    status              = '0;
-    status.request      = request;
-    status.pass_offset  = pass_offset_q;
-    status.region_done  = region_done;
+    status = '0;
+    status.request = request;
+    status.pass_offset = pass_offset_q;
+    status.region_done = region_done;
     status.region_rdata = region_done ? region_value : '0;
-    status.in_flight    = lockout_q && !cancelled_q;
-    status.lockout      = lockout_q;
+    status.in_flight = lockout_q && !cancelled_q;
+    status.lockout = lockout_q;
     status.outliers     = 2'(mark_q[STAGE_RUN].valid && outlier_9[0])
         + 2'(mark_q[STAGE_RUN].valid && outlier_9[1]);
     status.reacquires   = 2'(mark_q[STAGE_RUN].valid && reacquire_9[0])
@@ -627,10 +627,10 @@ module tbx_track
   localparam int unsigned FIRST_TO_REQUEST = PAIRS + TRACK_LEAD;
   localparam int unsigned REGION_WAIT_MAX = 3 * TONES / 2 + 32;
 
-  logic                draining;
-  logic [        15:0] since_first_q;
-  logic [         1:0] requests_q;
-  logic [        15:0] region_wait_q;
+  logic        draining;
+  logic [15:0] since_first_q;
+  logic [ 1:0] requests_q;
+  logic [15:0] region_wait_q;
 
   assign draining = drain.valid || (mark_q[1].valid || mark_q[2].valid || mark_q[3].valid
       || mark_q[4].valid || mark_q[5].valid || mark_q[6].valid || mark_q[7].valid
@@ -670,8 +670,9 @@ module tbx_track
   else $error("tbx_track: last marker away from pair %0d", PAIRS - 1);
 
   a_drain_announced :
-  assert property (@(posedge clk) disable iff (checks_off)
-    drain.valid && drain.first |-> $past(drain_soon, 4))
+  assert property (@(posedge clk) disable iff (checks_off) drain.valid && drain.first |-> $past(
+      drain_soon, 4
+  ))
   else $error("tbx_track: drain without drain_soon four cycles before");
 
   a_soon_followed :
@@ -751,8 +752,7 @@ module tbx_track
   else $error("tbx_track: region request dropped or changed before its answer");
 
   a_region_wait :
-  assert property (@(posedge clk) disable iff (checks_off)
-    region_wait_q <= 16'(REGION_WAIT_MAX))
+  assert property (@(posedge clk) disable iff (checks_off) region_wait_q <= 16'(REGION_WAIT_MAX))
   else $error("tbx_track: region access waits more than %0d cycles", REGION_WAIT_MAX);
 
   a_region_write_apart :
@@ -783,21 +783,25 @@ module tbx_track
     a_estimate_within_bound :
     assert property (@(posedge clk) disable iff (checks_off)
       mark_q[STAGE_BOUND].valid && taken_11[lane]
-          |-> (estimate_11[lane] <= $signed({2'b00, window_q.cfg.bound, 8'b0}))
-          && (estimate_11[lane] >= -$signed({2'b00, window_q.cfg.bound, 8'b0})))
+          |-> (estimate_11[lane] <= $signed(
+        {2'b00, window_q.cfg.bound, 8'b0}
+    )) && (estimate_11[lane] >= -$signed(
+        {2'b00, window_q.cfg.bound, 8'b0}
+    )))
     else $error("tbx_track: estimate of lane %0d beyond 256 B", lane);
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_check
     a_state_one_user :
-    assert property (@(posedge clk) disable iff (checks_off)
-      $onehot0({drain_read_here[bank], drain_write_here[bank], pass_here[bank],
-                region_read_here[bank]}))
+    assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+        {drain_read_here[bank], drain_write_here[bank], pass_here[bank], region_read_here[bank]}
+    ))
     else $error("tbx_track: two users of state bank %0d in one cycle", bank);
 
     a_param_one_user :
-    assert property (@(posedge clk) disable iff (checks_off)
-      $onehot0({drain_read_here[bank], region_read_here[bank], region_write_here[bank]}))
+    assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+        {drain_read_here[bank], region_read_here[bank], region_write_here[bank]}
+    ))
     else $error("tbx_track: two users of parameter bank %0d in one cycle", bank);
   end
 `endif

@@ -56,68 +56,68 @@ module tbx_track_tone
   typedef logic signed [DIFF_BITS-1:0] diff_t;
 
   // Scaled record and error
-  logic signed [   ACC_BITS-1:0] scaled_i_2;
-  logic signed [   ACC_BITS-1:0] scaled_q_2;
-  logic                          saturated_2;
-  error_t                        zs_re_3;
-  error_t                        zs_im_3;
-  logic                          saturated_3;
+  logic signed [     ACC_BITS-1:0] scaled_i_2;
+  logic signed [     ACC_BITS-1:0] scaled_q_2;
+  logic                            saturated_2;
+  error_t                          zs_re_3;
+  error_t                          zs_im_3;
+  logic                            saturated_3;
   logic signed [   PIECE_BITS-1:0] piece_a_high_4;
   logic signed [   PIECE_BITS-1:0] piece_a_low_4;
   logic signed [   PIECE_BITS-1:0] piece_b_high_4;
   logic signed [   PIECE_BITS-1:0] piece_b_low_4;
   logic signed [     PIECE_BITS:0] high_sum_5;
   logic signed [     PIECE_BITS:0] low_sum_5;
-  logic signed [ UPPER_BITS-1:0] upper_5;
-  logic signed [ROUNDED_BITS-1:0] wide_error_6;
-  error_t                        error_6;
-  error_t                        error_7;
-  logic                          error_ok_7;
+  logic signed [   UPPER_BITS-1:0] upper_5;
+  logic signed [ ROUNDED_BITS-1:0] wide_error_6;
+  error_t                          error_6;
+  error_t                          error_7;
+  logic                            error_ok_7;
 
   // Tone state carried along
-  offset_t                       applied_q          [4:13];
-  offset_t                       decided_q          [4:13];
-  estimate_t                     estimate_q         [4:10];
-  logic        [   RUN_BITS-1:0] run_q              [4:8];
-  logic        [   RUN_BITS-1:0] run_new_9;
-  logic        [   RUN_BITS-1:0] run_new_q          [9:13];
-  estimate_t                     estimate_new_q     [12:13];
-  diff_t                         base_q             [4:7];
-  logic                          screen_q           [4:7];
+  offset_t                         applied_q         [ 4:13];
+  offset_t                         decided_q         [ 4:13];
+  estimate_t                       estimate_q        [ 4:10];
+  logic        [     RUN_BITS-1:0] run_q             [  4:8];
+  logic        [     RUN_BITS-1:0] run_new_9;
+  logic        [     RUN_BITS-1:0] run_new_q         [ 9:13];
+  estimate_t                       estimate_new_q    [12:13];
+  diff_t                           base_q            [  4:7];
+  logic                            screen_q          [  4:7];
 
   // Estimate update
-  logic signed [  SCALED_BITS:0] target_8;
-  diff_t                         diff_8;
-  logic                          usable_8;
-  logic                          outlier_8;
-  logic        [   RUN_BITS-1:0] run_next;
+  logic signed [    SCALED_BITS:0] target_8;
+  diff_t                           diff_8;
+  logic                            usable_8;
+  logic                            outlier_8;
+  logic        [     RUN_BITS-1:0] run_next;
   logic        [ESTIMATE_BITS-1:0] bound;
-  logic signed [  SCALED_BITS:0] target_9;
+  logic signed [    SCALED_BITS:0] target_9;
   logic signed [    STEP_BITS-1:0] step_9;
-  logic                          target_high_9;
-  logic                          target_low_9;
-  logic                          usable_9;
+  logic                            target_high_9;
+  logic                            target_low_9;
+  logic                            usable_9;
   logic signed [    STEP_BITS-1:0] update_10;
-  estimate_t                     target_limited_10;
-  logic                          target_hit_10;
-  logic                          usable_10;
-  logic                          reacquire_10;
-  logic                          update_high_10;
-  logic                          update_low_10;
-  estimate_t                     update_limited_10;
+  estimate_t                       target_limited_10;
+  logic                            target_hit_10;
+  logic                            usable_10;
+  logic                            reacquire_10;
+  logic                            update_high_10;
+  logic                            update_low_10;
+  estimate_t                       update_limited_10;
 
   // Decision
-  diff_t                         distance_12;
-  logic                          taken_12;
+  diff_t                           distance_12;
+  logic                            taken_12;
   logic        [    DIFF_BITS-1:0] threshold;
-  logic                          far_13;
+  logic                            far_13;
   logic signed [    JUMP_BITS-1:0] jump_13;
-  logic                          taken_13;
+  logic                            taken_13;
   logic signed [    MOVE_BITS-1:0] step_limit;
-  offset_t                       move_up_13;
-  offset_t                       move_down_13;
-  offset_t                       move_jump_13;
-  offset_t                       moved_13;
+  offset_t                         move_up_13;
+  offset_t                         move_down_13;
+  offset_t                         move_jump_13;
+  offset_t                         moved_13;
 
   // Clamp a 32-bit value to 16 bits
   function automatic error_t saturate(input logic signed [ACC_BITS-1:0] value);
@@ -152,10 +152,10 @@ module tbx_track_tone
     saturated_3 <= saturated_2;
   end
 
-  // Stage 3: the pieces of both products of Im(eta zs), and 256 p - f
+  // Flag a moved tone in the windows around its landing
   assign retune_3 = retune_window && (decided_3 != applied_3);
 
-  // Multiply eta by the high byte (signed) and the low byte (unsigned) of zs apart
+  // Stage 3: multiply eta by the high byte (signed) and the low byte (unsigned) of zs
   always_ff @(posedge clk) begin
     piece_a_high_4 <= eta_re_3 * $signed(zs_im_3[TRACK_ERROR_BITS-1:BYTE_BITS]);
     piece_a_low_4  <= eta_re_3 * $signed({1'b0, zs_im_3[BYTE_BITS-1:0]});
@@ -196,12 +196,13 @@ module tbx_track_tone
   // Stage 4: add the high pieces, and the low pieces with the rounding half
   always_ff @(posedge clk) begin
     high_sum_5 <= (PIECE_BITS + 1)'(piece_a_high_4) + (PIECE_BITS + 1)'(piece_b_high_4);
-    low_sum_5 <= (PIECE_BITS + 1)'(piece_a_low_4) + (PIECE_BITS + 1)'(piece_b_low_4)
-        + (PIECE_BITS + 1)'(HALF_ERROR);
+    low_sum_5 <= (PIECE_BITS + 1)'(piece_a_low_4) + (PIECE_BITS + 1)'(piece_b_low_4) + $signed(
+        (PIECE_BITS + 1)'(HALF_ERROR)
+    );
   end
 
   // Stage 5: join the halves above bit 8 and keep the sum from bit 14 up
-  // The low 8 bits of the low half cannot carry into bit 14, so they are left out.
+  // The low 8 bits of the low half lie below the whole high half, so they are dropped.
   assign upper_5 = UPPER_BITS'(high_sum_5) + UPPER_BITS'(low_sum_5 >>> BYTE_BITS);
 
   always_ff @(posedge clk) begin
@@ -213,20 +214,24 @@ module tbx_track_tone
 
   always_ff @(posedge clk) begin
     error_7 <= error_6;
-    error_ok_7 <= (LIMIT_BITS'(error_6) <= $signed({2'b00, cfg.outlier_limit}))
-        && (LIMIT_BITS'(error_6) >= -$signed({2'b00, cfg.outlier_limit}));
+    error_ok_7 <= (LIMIT_BITS'(error_6) <= $signed(
+        {2'b00, cfg.outlier_limit}
+    )) && (LIMIT_BITS'(error_6) >= -$signed(
+        {2'b00, cfg.outlier_limit}
+    ));
   end
 
-  // Stage 7: 256 p + e and 256 p + e - f, and sort the record
+  // Stage 7: form 256 p + e and 256 p + e - f, and sort the record
   always_ff @(posedge clk) begin
-    target_8  <= (SCALED_BITS + 1)'($signed({applied_q[7], BIN_SHIFT'(0)}))
-        + (SCALED_BITS + 1)'(error_7);
-    diff_8    <= base_q[7] + DIFF_BITS'(error_7);
-    usable_8  <= screen_q[7] && error_ok_7;
+    target_8 <= (SCALED_BITS + 1)'($signed(
+        {applied_q[7], BIN_SHIFT'(0)}
+    )) + (SCALED_BITS + 1)'(error_7);
+    diff_8 <= base_q[7] + DIFF_BITS'(error_7);
+    usable_8 <= screen_q[7] && error_ok_7;
     outlier_8 <= screen_q[7] && !error_ok_7;
   end
 
-  // Stage 8: 2 (256 p + e - f) >>> G, the outlier run and the bound tests of 256 p + e
+  // Stage 8: shift 2 (256 p + e - f) by G, count the outlier run and bound 256 p + e
   assign run_next = (run_q[8] == RUN_MAX) ? RUN_MAX : run_q[8] + 1'b1;
   assign bound = ESTIMATE_BITS'({cfg.bound, BIN_SHIFT'(0)});
 
@@ -250,10 +255,11 @@ module tbx_track_tone
     end
   end
 
-  // Stage 9: f + rnd(256 p + e - f, G), taken as (2 f + (2 d >>> G) + 1) >>> 1
+  // Stage 9: add rnd(256 p + e - f, G) to f, as (2 f + (2 d >>> G) + 1) >>> 1
   always_ff @(posedge clk) begin
-    update_10 <= STEP_BITS'((UPDATE_BITS'($signed({estimate_q[9], 1'b0})) + UPDATE_BITS'(step_9)
-        + UPDATE_BITS'(1)) >>> 1);
+    update_10 <= STEP_BITS'((UPDATE_BITS'($signed(
+        {estimate_q[9], 1'b0}
+    )) + UPDATE_BITS'(step_9) + UPDATE_BITS'(1)) >>> 1);
     target_hit_10 <= target_high_9 || target_low_9;
     if (target_high_9) begin
       target_limited_10 <= $signed(bound);
@@ -268,7 +274,7 @@ module tbx_track_tone
 
   // Stage 10: clamp the new estimate and pick it
   assign update_high_10 = update_10 > STEP_BITS'($signed(bound));
-  assign update_low_10 = update_10 < -STEP_BITS'($signed(bound));
+  assign update_low_10  = update_10 < -STEP_BITS'($signed(bound));
 
   always_comb begin
     if (update_high_10) begin
@@ -294,26 +300,26 @@ module tbx_track_tone
     taken_11 <= usable_10 || reacquire_10;
   end
 
-  // Stage 11: distance of the estimate from the applied bin
+  // Stage 11: measure the estimate from the applied bin
   always_ff @(posedge clk) begin
     distance_12 <= DIFF_BITS'(estimate_11) - DIFF_BITS'($signed({applied_q[11], BIN_SHIFT'(0)}));
     taken_12 <= taken_11;
   end
 
-  // Stage 12: hysteresis test and the bin of the estimate relative to p
+  // Stage 12: apply the hysteresis and find the estimate's bin relative to p
   assign threshold = DIFF_BITS'(HALF_BIN) + DIFF_BITS'(cfg.hysteresis);
 
   always_ff @(posedge clk) begin
-    far_13 <= (distance_12 > $signed(threshold)) || (distance_12 < -$signed(threshold));
-    jump_13 <= JUMP_BITS'((distance_12 + $signed(DIFF_BITS'(HALF_BIN))) >>> BIN_SHIFT);
+    far_13   <= (distance_12 > $signed(threshold)) || (distance_12 < -$signed(threshold));
+    jump_13  <= JUMP_BITS'((distance_12 + $signed(DIFF_BITS'(HALF_BIN))) >>> BIN_SHIFT);
     taken_13 <= taken_12;
   end
 
   // Stage 13: limit the move to M bins
   // The three sums are formed in 11 bits. The one that is picked always lies between p and the
   // estimate's bin, so it fits.
-  assign step_limit = $signed({{(MOVE_BITS - 8) {1'b0}}, cfg.step});
-  assign move_up_13 = applied_q[13] + offset_t'(step_limit);
+  assign step_limit   = $signed({{(MOVE_BITS - 8) {1'b0}}, cfg.step});
+  assign move_up_13   = applied_q[13] + offset_t'(step_limit);
   assign move_down_13 = applied_q[13] - offset_t'(step_limit);
   assign move_jump_13 = applied_q[13] + offset_t'(jump_13);
 
