@@ -143,18 +143,18 @@ module tbx_regs_formal
   logic [COUNTERS-1:0]     event_before;
 
   assign now = '{
-          n_next: dut.n_next,
-          n_pending: dut.n_pending,
-          pending: dut.pending,
-          pending_swap: dut.pending_swap,
-          pending_new_n: dut.pending_new_n,
-          active_bank: dut.active_bank,
-          stage_bank: dut.stage_bank,
-          delay: dut.delay,
-          headroom: dut.headroom_shift,
-          fe_cfg: dut.fe_written,
+          n_next: dut.u_main.n_next,
+          n_pending: dut.u_change.n_pending,
+          pending: dut.u_change.pending,
+          pending_swap: dut.u_change.pending_swap,
+          pending_new_n: dut.u_change.pending_new_n,
+          active_bank: dut.u_change.active_bank,
+          stage_bank: dut.u_change.stage_bank,
+          delay: dut.u_main.delay,
+          headroom: dut.change_rsp.headroom_written,
+          fe_cfg: dut.change_rsp.fe_written,
           word0: dut.word0,
-          count_high: dut.count_high
+          count_high: dut.u_main.count_high
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,15 +167,15 @@ module tbx_regs_formal
 
   always_ff @(posedge clk) begin
     previous       <= now;
-    event_before <= dut.u_counters.event_bits;
+    event_before <= dut.u_main.u_counters.event_bits;
     for (int index = 0; index < COUNTERS; index++) begin
-      counter_before[index] <= dut.u_counters.counter[index];
+      counter_before[index] <= dut.u_main.u_counters.counter[index];
     end
   end
 
   // A counter after a rejected write only counts its event
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    assign counter_kept[index] = dut.u_counters.counter[index] ==
+    assign counter_kept[index] = dut.u_main.u_counters.counter[index] ==
         ((event_before[index] && counter_before[index] != '1) ? counter_before[index] + 1'b1
                                                                : counter_before[index]);
   end

@@ -82,9 +82,8 @@ endmodule
 
 bind tbx_regs tbx_regs_sva #(
     .TONES     (CFG.tones),
-    .COUNTERS  (COUNTERS),
-    .STATE_BITS($bits({n_next, n_pending, pending, pending_swap, pending_new_n, active_bank,
-                       stage_bank, delay, headroom_shift, fe_written, word0, count_high}))
+    .COUNTERS  (7),
+    .STATE_BITS(2 * WINDOW_BITS + 5 + DELAY_BITS + HEADROOM_BITS + $bits(fe_cfg_t) + 64)
 ) u_formal_sva (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -94,10 +93,12 @@ bind tbx_regs tbx_regs_sva #(
     .stop      (time_req.stop),
     .time_rsp  (time_rsp),
     .host_write(host_en && host_we),
-    .state     ({n_next, n_pending, pending, pending_swap, pending_new_n, active_bank, stage_bank,
-                 delay, headroom_shift, fe_written, word0, count_high}),
-    .counter   ({u_counters.counter[6], u_counters.counter[5], u_counters.counter[4],
-                 u_counters.counter[3], u_counters.counter[2], u_counters.counter[1],
-                 u_counters.counter[0]}),
-    .event_bits(u_counters.event_bits)
+    .state     ({u_main.n_next, u_change.n_pending, u_change.pending, u_change.pending_swap,
+                 u_change.pending_new_n, u_change.active_bank, u_change.stage_bank, u_main.delay,
+                 change_rsp.headroom_written, change_rsp.fe_written, word0, u_main.count_high}),
+    .counter   ({u_main.u_counters.counter[6], u_main.u_counters.counter[5],
+                 u_main.u_counters.counter[4], u_main.u_counters.counter[3],
+                 u_main.u_counters.counter[2], u_main.u_counters.counter[1],
+                 u_main.u_counters.counter[0]}),
+    .event_bits(u_main.u_counters.event_bits)
 );

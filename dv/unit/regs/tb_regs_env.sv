@@ -924,7 +924,7 @@ module tb_regs_env
 
     // Saturate
     @(negedge clk);
-    u_regs.u_counters.counter[2] = 32'hFFFF_FFFD;
+    u_regs.u_main.u_counters.counter[2] = 32'hFFFF_FFFD;
     step();
     repeat (4) begin
       pulse_event(2);

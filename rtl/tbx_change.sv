@@ -1,0 +1,278 @@
+// Changes, held settings and the tone table
+
+module tbx_change
+  import tbx_pkg::*;
+#(
+    parameter cfg_t CFG   = CFG_PRODUCT,
+    parameter type  req_t = logic,
+    parameter type  rsp_t = logic
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  req_t                           req,
+    output rsp_t                           rsp,
+    output time_req_t                      time_req,
+    // The epoch, the sweep index and most of the count are read by the register file.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  time_rsp_t                      time_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output stage_wr_t                      stage_wr,
+    output logic       [HEADROOM_BITS-1:0] headroom,
+    output fe_cfg_t                        fe_cfg
+);
+
+  localparam int unsigned TONES = CFG.tones;
+  localparam int unsigned TONE_BITS = $clog2(TONES);
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned ENTRY_BITS = 2 * PHASE_BITS + AMP_BITS + 1;
+
+  // Fields
+  localparam int unsigned FE_DC_ENABLE = 4;
+  localparam int unsigned FE_DC_FREEZE = 5;
+  localparam int unsigned FE_DC_SHIFT_LSB = 8;
+  localparam int unsigned FE_IQ_ENABLE = 12;
+
+  // Tone table interface
+  typedef struct packed {
+    logic                   complete;
+    logic                   host_en;
+    logic                   host_we;
+    logic                   table_bank;
+    logic [TONE_BITS-1:0]   table_tone;
+    logic [ENTRY_BITS-1:0]  host_entry;
+    logic                   active_bank;
+    logic                   pending_swap;
+    logic                   stage_bank;
+    logic                   stage_start;
+    logic                   stage_cancel;
+    logic                   landed;
+    logic [WINDOW_BITS-1:0] n;
+    logic [WINDOW_BITS-1:0] offset;
+  } table_req_t;
+
+  typedef struct packed {
+    logic                  clear_busy;
+    logic [BANKS-1:0]      bank_busy;
+    logic                  read_idle;
+    logic                  read_done;
+    logic [ENTRY_BITS-1:0] read_entry;
+    logic                  stage_busy;
+    logic                  stage_ready;
+    stage_wr_t             stage_wr;
+  } table_rsp_t;
+
+  logic          [WINDOW_BITS-1:0] n_pending;
+  logic                            pending;
+  logic                            pending_swap;
+  logic                            pending_new_n;
+  logic                            active_bank;
+  logic                            stage_bank;
+  logic                            sweep_owned;
+
+  table_req_t                      table_req;
+  table_rsp_t                      table_rsp;
+  sweep_req_t                      sweep_req;
+  sweep_rsp_t                      sweep_rsp;
+  settings_req_t                   settings_req;
+  settings_rsp_t                   settings_rsp;
+
+  // Commit a change and land it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      n_pending     <= WINDOW_BITS'(N_RESET);
+      pending       <= 1'b0;
+      pending_swap  <= 1'b0;
+      pending_new_n <= 1'b0;
+      active_bank   <= 1'b0;
+      stage_bank    <= 1'b0;
+      sweep_owned   <= 1'b0;
+    end else if (req.commit) begin
+      pending       <= 1'b1;
+      pending_swap  <= req.swap;
+      pending_new_n <= req.new_n;
+      stage_bank    <= active_bank ^ req.swap;
+      n_pending     <= req.new_n ? req.n_next : time_rsp.n_active;
+      sweep_owned   <= 1'b0;
+    end else if (sweep_rsp.pass) begin
+      pending       <= 1'b1;
+      pending_swap  <= 1'b0;
+      pending_new_n <= 1'b0;
+      stage_bank    <= active_bank;
+      n_pending     <= time_rsp.n_active;
+      sweep_owned   <= 1'b1;
+    end else if (sweep_rsp.cancel) begin
+      pending       <= 1'b0;
+      pending_swap  <= 1'b0;
+      pending_new_n <= 1'b0;
+    end else if (time_rsp.landed) begin
+      pending       <= 1'b0;
+      pending_swap  <= 1'b0;
+      pending_new_n <= 1'b0;
+      active_bank   <= active_bank ^ pending_swap;
+    end
+  end
+
+  // Settings held while windows run
+  assign settings_req.write_headroom     = req.write_headroom;
+  assign settings_req.write_control      = req.write_control;
+  assign settings_req.write_gain         = req.write_gain;
+  assign settings_req.write_phase        = req.write_phase;
+  assign settings_req.headroom           = req.wdata[HEADROOM_BITS-1:0];
+  assign settings_req.fields.input_sel   = input_sel_e'(req.wdata[1:0]);
+  assign settings_req.fields.dc_enable   = req.wdata[FE_DC_ENABLE];
+  assign settings_req.fields.dc_freeze   = req.wdata[FE_DC_FREEZE];
+  assign settings_req.fields.dc_shift    = req.wdata[FE_DC_SHIFT_LSB+:4];
+  assign settings_req.fields.iq_enable   = req.wdata[FE_IQ_ENABLE];
+  assign settings_req.fields.iq_gain     = req.wdata[15:0];
+  assign settings_req.fields.iq_phase    = req.wdata[15:0];
+  assign settings_req.state              = time_rsp.state;
+  assign settings_req.landed             = time_rsp.settings_landed;
+  assign settings_req.cs_first           = !time_rsp.count[2];
+  assign settings_req.delay              = req.delay;
+
+  tbx_settings #(
+      .req_t(settings_req_t),
+      .rsp_t(settings_rsp_t)
+  ) u_settings (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (settings_req),
+      .rsp  (settings_rsp)
+  );
+
+  // Sweep sequencer
+  // An engine stop that is accepted ends the sweep like its own STOP.
+  assign sweep_req.go         = req.sweep_go;
+  assign sweep_req.stop       = req.sweep_stop || (req.stop && time_rsp.state == SEQ_RUNNING);
+  assign sweep_req.step       = req.sweep_step;
+  assign sweep_req.windows    = req.sweep_k;
+  assign sweep_req.steps      = req.sweep_count;
+  assign sweep_req.end_return = req.sweep_return;
+  assign sweep_req.n          = time_rsp.n_active;
+  assign sweep_req.win_start  = time_rsp.win_start;
+  assign sweep_req.landed     = time_rsp.landed;
+  assign sweep_req.staged     = table_rsp.stage_ready;
+
+  tbx_sweep #(
+      .CFG  (CFG),
+      .req_t(sweep_req_t),
+      .rsp_t(sweep_rsp_t)
+  ) u_sweep (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (sweep_req),
+      .rsp  (sweep_rsp)
+  );
+
+  // Tone table and staging pass
+  assign table_req.complete     = req.complete;
+  assign table_req.host_en      = req.host_en;
+  assign table_req.host_we      = req.host_we;
+  assign table_req.table_bank   = req.table_bank;
+  assign table_req.table_tone   = req.table_tone;
+  assign table_req.host_entry   = req.host_entry;
+  assign table_req.active_bank  = active_bank;
+  assign table_req.pending_swap = pending_swap;
+  assign table_req.stage_bank   = stage_bank;
+  assign table_req.stage_start  = req.commit || sweep_rsp.pass;
+  assign table_req.stage_cancel = sweep_rsp.cancel;
+  assign table_req.landed       = time_rsp.landed;
+  assign table_req.n            = n_pending;
+  assign table_req.offset       = sweep_owned ? sweep_rsp.offset : '0;
+
+  tbx_table #(
+      .CFG  (CFG),
+      .req_t(table_req_t),
+      .rsp_t(table_rsp_t)
+  ) u_table (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (table_req),
+      .rsp  (table_rsp)
+  );
+
+  // Hand pending settings to the sequencer
+  // Raise ready in the cycle of the held write, one cycle ahead of pending, so the plan sees the
+  // write in its own channel sample. Drop it in the landing cycle, so that a write in the next
+  // cycle rises again instead of being taken for the settings that just landed.
+  logic settings_write;
+  logic settings_ready;
+
+  assign settings_write = settings_req.write_headroom || settings_req.write_control
+      || settings_req.write_gain || settings_req.write_phase;
+  assign settings_ready = !time_rsp.settings_landed
+      && (settings_rsp.pending || (settings_write && time_rsp.state != SEQ_IDLE));
+
+  // Outputs to the other units
+  assign time_req.start          = req.start;
+  assign time_req.stop           = req.stop;
+  assign time_req.change_ready   = table_rsp.stage_ready && !sweep_rsp.hold;
+  assign time_req.change_new_n   = pending_new_n;
+  assign time_req.n_pending      = n_pending;
+  assign time_req.sweep_pending  = sweep_owned ? sweep_rsp.index : '0;
+  assign time_req.settings_ready = settings_ready;
+  assign time_req.delay          = req.delay;
+
+  assign stage_wr                = table_rsp.stage_wr;
+  assign headroom                = settings_rsp.headroom;
+  assign fe_cfg                  = settings_rsp.fe_cfg;
+
+  // Answer the register file
+  assign rsp.pending             = pending;
+  assign rsp.pending_swap        = pending_swap;
+  assign rsp.pending_new_n       = pending_new_n;
+  assign rsp.active_bank         = active_bank;
+  assign rsp.n_pending           = n_pending;
+  assign rsp.clear_busy          = table_rsp.clear_busy;
+  assign rsp.bank_busy           = table_rsp.bank_busy;
+  assign rsp.read_idle           = table_rsp.read_idle;
+  assign rsp.read_done           = table_rsp.read_done;
+  assign rsp.read_entry          = table_rsp.read_entry;
+  assign rsp.stage_busy          = table_rsp.stage_busy;
+  assign rsp.settings_pending    = settings_rsp.pending;
+  assign rsp.headroom_written    = settings_rsp.headroom_written;
+  assign rsp.fe_written          = settings_rsp.fe_written;
+  assign rsp.sweep_running       = sweep_rsp.running;
+  assign rsp.sweep_late          = sweep_rsp.late;
+
+`ifndef SYNTHESIS
+  // Keep the reset off the sampled signals
+  logic checks_off;
+  assign checks_off = !rst_n;
+
+  // Changes
+  a_ready_while_pending :
+  assert property (@(posedge clk) disable iff (checks_off) table_rsp.stage_ready |-> pending)
+  else $error("tbx_change: change ready without a pending change");
+
+  a_landed_when_ready :
+  assert property (@(posedge clk) disable iff (checks_off) time_rsp.landed |-> table_rsp.stage_ready)
+  else $error("tbx_change: landing before staging completed");
+
+  // Sweep and settings
+  a_sweep_no_commit :
+  assert property (@(posedge clk) disable iff (checks_off) req.commit |-> !sweep_rsp.running)
+  else $error("tbx_change: commit accepted during a sweep");
+
+  a_pass_idle :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sweep_rsp.pass |-> !table_rsp.stage_busy && (!pending || time_rsp.landed))
+  else $error("tbx_change: sweep step started over a pending change");
+
+  a_landed_at_start :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (time_rsp.landed || time_rsp.settings_landed) |-> time_rsp.win_start)
+  else $error("tbx_change: landing pulse away from a window start");
+
+  a_settings_ready_ahead :
+  assert property (@(posedge clk) disable iff (checks_off)
+      1'b1 |=> settings_rsp.pending == $past(settings_ready))
+  else $error("tbx_change: settings ready differs from the next cycle's pending settings");
+
+  a_pending_n_legal :
+  assert property (@(posedge clk) disable iff (checks_off)
+      n_pending >= WINDOW_BITS'(N_MIN) && !n_pending[0])
+  else $error("tbx_change: illegal pending window length");
+`endif
+
+endmodule
