@@ -386,13 +386,17 @@ package tbx_pkg;
   } sweep_rsp_t;
 
   // Settings interface
+  // track: the loop setting, on for RUN or HOLD; track_clear: the return to OFF lands
   typedef struct packed {
     logic                     write_headroom;
     logic                     write_control;
     logic                     write_gain;
     logic                     write_phase;
+    logic                     write_track;
     logic [HEADROOM_BITS-1:0] headroom;
     fe_cfg_t                  fields;
+    logic                     track;
+    logic                     track_clear;
     seq_state_e               state;
     logic                     landed;
     logic                     cs_first;
@@ -402,9 +406,11 @@ package tbx_pkg;
   typedef struct packed {
     logic [HEADROOM_BITS-1:0] headroom_written;
     fe_cfg_t                  fe_written;
+    logic                     track_written;
     logic                     pending;
     logic [HEADROOM_BITS-1:0] headroom;
     fe_cfg_t                  fe_cfg;
+    logic                     track;
   } settings_rsp_t;
 
   typedef struct packed {
