@@ -3,18 +3,19 @@
 module tbx_counters #(
     parameter int unsigned COUNTERS = 1,
     parameter int unsigned WIDTH = 32,
+    parameter int unsigned EVENT_BITS = 1,
     localparam int unsigned INDEX_BITS = (COUNTERS > 1) ? $clog2(COUNTERS) : 1
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  clear,
     input  logic [INDEX_BITS-1:0] select,
-    input  logic [  COUNTERS-1:0] events,
+    input  logic [  COUNTERS-1:0][EVENT_BITS-1:0] events,
     output logic [     WIDTH-1:0] value
 );
 
   logic [     WIDTH-1:0] counter       [COUNTERS];
-  logic [  COUNTERS-1:0] event_bits;
+  logic [  COUNTERS-1:0][EVENT_BITS-1:0] event_bits;
   logic [INDEX_BITS-1:0] counter_index;
   logic [     WIDTH-1:0] counter_value;
 
@@ -34,15 +35,19 @@ module tbx_counters #(
   assign value = counter_value;
 
   // Count events
-  // A clearing write and an event in the same cycle leave the count at one.
+  // A clearing write leaves the count at the events of its own cycle.
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    logic [WIDTH:0] sum;
+
+    assign sum = {1'b0, counter[index]} + (WIDTH + 1)'(event_bits[index]);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter[index] <= '0;
       end else if (clear && counter_index == INDEX_BITS'(index)) begin
         counter[index] <= WIDTH'(event_bits[index]);
-      end else if (event_bits[index] && counter[index] != '1) begin
-        counter[index] <= counter[index] + 1'b1;
+      end else if (event_bits[index] != '0) begin
+        counter[index] <= sum[WIDTH] ? '1 : sum[WIDTH-1:0];
       end
     end
   end
