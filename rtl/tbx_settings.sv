@@ -40,6 +40,9 @@ module tbx_settings
   logic    [HEADROOM_BITS-1:0] headroom_next;
   fe_cfg_t                     fe_next;
   logic    [HEADROOM_BITS-1:0] headroom_now;
+  logic                        track_written;
+  logic                        track_next;
+  logic                        track_now;
   logic    [HEADROOM_BITS-1:0] headroom_line    [HEADROOM_STAGES];
   fe_cfg_t                     fe_slot          [       FE_SLOTS];
   logic    [     FE_SLOTS-1:0] fe_armed;
@@ -48,7 +51,8 @@ module tbx_settings
   logic                        fe_take;
 
   // Merge this cycle's write
-  assign write = req.write_headroom || req.write_control || req.write_gain || req.write_phase;
+  assign write = req.write_headroom || req.write_control || req.write_gain || req.write_phase
+      || req.write_track;
   assign held  = (req.state != SEQ_IDLE) || pending;
 
   always_comb begin
@@ -72,13 +76,17 @@ module tbx_settings
     end
   end
 
+  assign track_next = req.write_track ? req.track : track_written;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       headroom_written <= HEADROOM_INIT;
       fe_written       <= FE_INIT;
+      track_written    <= 1'b0;
     end else begin
       headroom_written <= headroom_next;
       fe_written       <= fe_next;
+      track_written    <= track_next && !req.track_clear;
     end
   end
 
@@ -97,6 +105,18 @@ module tbx_settings
       if (req.landed || (write && !held)) begin
         headroom_now <= headroom_next;
       end
+    end
+  end
+
+  // Take the loop setting like the others, and drop it where the return to OFF lands
+  // The return is a change, not a setting, so the setting stays on until its landing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_now <= 1'b0;
+    end else if (req.track_clear) begin
+      track_now <= 1'b0;
+    end else if (req.landed || (write && !held)) begin
+      track_now <= track_next;
     end
   end
 
@@ -156,9 +176,11 @@ module tbx_settings
 
   assign rsp.headroom_written = headroom_written;
   assign rsp.fe_written       = fe_written;
+  assign rsp.track_written    = track_written;
   assign rsp.pending          = pending;
   assign rsp.headroom         = headroom_line[HEADROOM_STAGES-1];
   assign rsp.fe_cfg           = fe_apply;
+  assign rsp.track            = track_now;
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals
@@ -185,6 +207,11 @@ module tbx_settings
   assert property (@(posedge clk) disable iff (checks_off)
       fe_armed[1] |-> fe_armed[0] && fe_left[0] < fe_left[1])
   else $error("tbx_settings: front-end landings out of order");
+
+  a_clear_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      req.track_clear |-> !req.write_track && track_now)
+  else $error("tbx_settings: return to OFF landed with the loop setting off or written");
 
   a_delay_legal :
   assert property (@(posedge clk) disable iff (checks_off) req.landed |-> req.delay > FE_LEAD)
