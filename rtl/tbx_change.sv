@@ -18,7 +18,11 @@ module tbx_change
     /* verilator lint_on UNUSEDSIGNAL */
     output stage_wr_t                      stage_wr,
     output logic       [HEADROOM_BITS-1:0] headroom,
-    output fe_cfg_t                        fe_cfg
+    output fe_cfg_t                        fe_cfg,
+    // Only the request and the offsets of a tracking pass are taken here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  track_status_t                  track_status
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -45,9 +49,11 @@ module tbx_change
     logic                   stage_bank;
     logic                   stage_start;
     logic                   stage_cancel;
+    logic                   stage_track;
     logic                   landed;
     logic [WINDOW_BITS-1:0] n;
     logic [WINDOW_BITS-1:0] offset;
+    logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
   } table_req_t;
 
   typedef struct packed {
@@ -59,6 +65,8 @@ module tbx_change
     logic                  stage_busy;
     logic                  stage_ready;
     stage_wr_t             stage_wr;
+    logic                  pass_read;
+    logic [TONE_INDEX_BITS-1:0] pass_tone;
   } table_rsp_t;
 
   logic          [WINDOW_BITS-1:0] n_pending;
@@ -68,6 +76,12 @@ module tbx_change
   logic                            active_bank;
   logic                            stage_bank;
   logic                            sweep_owned;
+  logic                            off_pending;
+  logic                            track_pending;
+  logic                            track_pass;
+  logic                            track_start;
+  logic                            cancel;
+  logic                            track_landed;
 
   table_req_t                      table_req;
   table_rsp_t                      table_rsp;
@@ -75,6 +89,18 @@ module tbx_change
   sweep_rsp_t                      sweep_rsp;
   settings_req_t                   settings_req;
   settings_rsp_t                   settings_rsp;
+
+  // Take a tracking pass only with no host change pending or starting
+  // A commit or a return to OFF in the request's own cycle cancels the tracking change, so no pass
+  // is started for it.
+  assign cancel = req.commit || req.write_return;
+  assign track_start = track_status.request && !cancel && !pending && !track_pending
+      && !sweep_rsp.running;
+
+  // Take a tracking landing only for the change in flight
+  // A landing planned before a cancel still arrives while the host pass runs. It is left to the
+  // loop, which learns of it from the window tags.
+  assign track_landed = time_rsp.track_landed && track_pending;
 
   // Commit a change and land it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,12 +112,18 @@ module tbx_change
       active_bank   <= 1'b0;
       stage_bank    <= 1'b0;
       sweep_owned   <= 1'b0;
-    end else if (req.commit) begin
+      off_pending   <= 1'b0;
+    end else if (cancel) begin
       pending       <= 1'b1;
-      pending_swap  <= req.swap;
-      pending_new_n <= req.new_n;
-      stage_bank    <= active_bank ^ req.swap;
-      n_pending     <= req.new_n ? req.n_next : time_rsp.n_active;
+      pending_swap  <= req.commit && req.swap;
+      pending_new_n <= req.commit && req.new_n;
+      stage_bank    <= active_bank ^ (req.commit && req.swap);
+      n_pending     <= (req.commit && req.new_n) ? req.n_next : time_rsp.n_active;
+      sweep_owned   <= 1'b0;
+      off_pending   <= req.write_return;
+    end else if (track_start) begin
+      stage_bank    <= active_bank;
+      n_pending     <= time_rsp.n_active;
       sweep_owned   <= 1'b0;
     end else if (sweep_rsp.pass) begin
       pending       <= 1'b1;
@@ -109,6 +141,24 @@ module tbx_change
       pending_swap  <= 1'b0;
       pending_new_n <= 1'b0;
       active_bank   <= active_bank ^ pending_swap;
+      off_pending   <= 1'b0;
+    end
+  end
+
+  // Follow a tracking change from its request to its landing or cancel
+  // The pass flag stays up from the request until the pass has read its last tone.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_pending <= 1'b0;
+      track_pass    <= 1'b0;
+    end else if (cancel || track_landed) begin
+      track_pending <= 1'b0;
+      track_pass    <= 1'b0;
+    end else if (track_start) begin
+      track_pending <= 1'b1;
+      track_pass    <= 1'b1;
+    end else if (!table_rsp.stage_busy) begin
+      track_pass    <= 1'b0;
     end
   end
 
@@ -117,6 +167,7 @@ module tbx_change
   assign settings_req.write_control      = req.write_control;
   assign settings_req.write_gain         = req.write_gain;
   assign settings_req.write_phase        = req.write_phase;
+  assign settings_req.write_track        = req.write_setting;
   assign settings_req.headroom           = req.wdata[HEADROOM_BITS-1:0];
   assign settings_req.fields.input_sel   = input_sel_e'(req.wdata[1:0]);
   assign settings_req.fields.dc_enable   = req.wdata[FE_DC_ENABLE];
@@ -125,6 +176,8 @@ module tbx_change
   assign settings_req.fields.iq_enable   = req.wdata[FE_IQ_ENABLE];
   assign settings_req.fields.iq_gain     = req.wdata[15:0];
   assign settings_req.fields.iq_phase    = req.wdata[15:0];
+  assign settings_req.track              = req.setting_on;
+  assign settings_req.track_clear        = time_rsp.landed && off_pending;
   assign settings_req.state              = time_rsp.state;
   assign settings_req.landed             = time_rsp.settings_landed;
   assign settings_req.cs_first           = !time_rsp.count[2];
@@ -174,11 +227,13 @@ module tbx_change
   assign table_req.active_bank  = active_bank;
   assign table_req.pending_swap = pending_swap;
   assign table_req.stage_bank   = stage_bank;
-  assign table_req.stage_start  = req.commit || sweep_rsp.pass;
-  assign table_req.stage_cancel = sweep_rsp.cancel;
-  assign table_req.landed       = time_rsp.landed;
+  assign table_req.stage_start  = cancel || sweep_rsp.pass || track_start;
+  assign table_req.stage_cancel = sweep_rsp.cancel || (cancel && track_pending);
+  assign table_req.stage_track  = track_start || (track_pass && !cancel);
+  assign table_req.landed       = time_rsp.landed || track_landed;
   assign table_req.n            = n_pending;
   assign table_req.offset       = sweep_owned ? sweep_rsp.offset : '0;
+  assign table_req.pass_offset  = track_status.pass_offset;
 
   tbx_table #(
       .CFG  (CFG),
@@ -199,7 +254,7 @@ module tbx_change
   logic settings_ready;
 
   assign settings_write = settings_req.write_headroom || settings_req.write_control
-      || settings_req.write_gain || settings_req.write_phase;
+      || settings_req.write_gain || settings_req.write_phase || settings_req.write_track;
   assign settings_ready = !time_rsp.settings_landed
       && (settings_rsp.pending || (settings_write && time_rsp.state != SEQ_IDLE));
 
@@ -209,9 +264,14 @@ module tbx_change
   assign time_req.change_ready   = table_rsp.stage_ready && !sweep_rsp.hold;
   assign time_req.change_new_n   = pending_new_n;
   assign time_req.n_pending      = n_pending;
-  assign time_req.sweep_pending  = sweep_owned ? sweep_rsp.index : '0;
   assign time_req.settings_ready = settings_ready;
   assign time_req.delay          = req.delay;
+  assign time_req.change_track   = track_pending;
+  assign time_req.change_off     = off_pending;
+  assign time_req.change_cancel  = cancel && track_pending;
+  assign time_req.sweep_pending  = sweep_owned ? sweep_rsp.index : '0;
+  assign time_req.track_on_next  = settings_rsp.track_written;
+
 
   assign stage_wr                = table_rsp.stage_wr;
   assign headroom                = settings_rsp.headroom;
@@ -234,6 +294,17 @@ module tbx_change
   assign rsp.fe_written          = settings_rsp.fe_written;
   assign rsp.sweep_running       = sweep_rsp.running;
   assign rsp.sweep_late          = sweep_rsp.late;
+  assign rsp.track_written       = settings_rsp.track_written;
+  assign rsp.off_pending         = off_pending;
+  assign rsp.track_pass          = track_pass && table_rsp.stage_busy;
+  assign rsp.cancel              = cancel;
+  assign rsp.pass_read           = table_rsp.pass_read;
+  assign rsp.pass_tone           = table_rsp.pass_tone;
+
+  // Count the loop as on once its setting is in force and the engine may start
+  // A return to OFF then restores the table words even before the first window with the loop on.
+  assign rsp.loop_on             = time_rsp.track_on
+      || (settings_rsp.track && time_rsp.state != SEQ_IDLE);
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals
@@ -242,12 +313,63 @@ module tbx_change
 
   // Changes
   a_ready_while_pending :
-  assert property (@(posedge clk) disable iff (checks_off) table_rsp.stage_ready |-> pending)
+  assert property (@(posedge clk) disable iff (checks_off)
+      table_rsp.stage_ready |-> pending || track_pending)
   else $error("tbx_change: change ready without a pending change");
 
   a_landed_when_ready :
-  assert property (@(posedge clk) disable iff (checks_off) time_rsp.landed |-> table_rsp.stage_ready)
+  assert property (@(posedge clk) disable iff (checks_off)
+      time_rsp.landed |-> table_rsp.stage_ready && !track_pending)
   else $error("tbx_change: landing before staging completed");
+
+  a_track_landed_when_ready :
+  assert property (@(posedge clk) disable iff (checks_off)
+      track_landed |-> table_rsp.stage_ready)
+  else $error("tbx_change: tracking landing before its pass completed");
+
+  a_landings_apart :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(time_rsp.landed && time_rsp.track_landed))
+  else $error("tbx_change: host and tracking landing in one cycle");
+
+  // Tracking changes and the return to OFF
+  a_track_alone :
+  assert property (@(posedge clk) disable iff (checks_off) !(pending && track_pending))
+  else $error("tbx_change: tracking change pending beside a host change");
+
+  a_track_pass_idle :
+  assert property (@(posedge clk) disable iff (checks_off)
+      track_start |-> !table_rsp.stage_busy && !table_rsp.stage_ready)
+  else $error("tbx_change: tracking pass started over another pass");
+
+  a_no_track_over_host :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (table_req.stage_start && table_req.stage_track) |-> !pending && !cancel)
+  else $error("tbx_change: tracking pass started while a host change is pending");
+
+  a_cancel_tracking_only :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (table_req.stage_cancel && !sweep_rsp.cancel) |-> track_pending && !pending)
+  else $error("tbx_change: staging cancel without a tracking change");
+
+  a_time_cancel_tracking :
+  assert property (@(posedge clk) disable iff (checks_off)
+      time_req.change_cancel |-> time_req.change_track)
+  else $error("tbx_change: cancel sent without a tracking change");
+
+  a_return_is_change :
+  assert property (@(posedge clk) disable iff (checks_off)
+      off_pending |-> pending && !pending_swap && !pending_new_n)
+  else $error("tbx_change: return to OFF pending without a plain pending change");
+
+  a_return_loop_on :
+  assert property (@(posedge clk) disable iff (checks_off)
+      req.write_return |-> rsp.loop_on && !pending && !sweep_rsp.running)
+  else $error("tbx_change: return to OFF while the loop was off or a change was pending");
+
+  a_track_pass_pending :
+  assert property (@(posedge clk) disable iff (checks_off) track_pass |-> track_pending)
+  else $error("tbx_change: tracking pass without its change");
 
   // Sweep and settings
   a_sweep_no_commit :

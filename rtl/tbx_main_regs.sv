@@ -23,6 +23,7 @@ module tbx_main_regs
     input  fe_status_t            fe_status,
     input  events_t               events,
     input  logic [ERROR_BITS-1:0] error_bits,
+    input  logic                  track_busy,
     output ctl_t                  ctl
 );
 
@@ -227,8 +228,8 @@ module tbx_main_regs
         ADDR_SWEEP_CONTROL[7:0]: begin
           if (wdata[SWEEP_GO] && wdata[SWEEP_STOP]) begin
             fail[ERR_VALUE] = 1'b1;
-          end else if (wdata[SWEEP_GO]
-              && (status.sweep_running || status.pending || time_rsp.state != SEQ_RUNNING)) begin
+          end else if (wdata[SWEEP_GO] && (status.sweep_running || status.pending
+              || time_rsp.state != SEQ_RUNNING || track_busy)) begin
             fail[ERR_SWEEP] = 1'b1;
           end else begin
             write_sweep_go   = wdata[SWEEP_GO];

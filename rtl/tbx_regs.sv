@@ -25,7 +25,9 @@ module tbx_regs
     output mon_cfg_t                       mon_cfg,
     input  mon_events_t                    mon_events,
     output pps_cfg_t                       pps_cfg,
-    input  pps_status_t                    pps_status
+    input  pps_status_t                    pps_status,
+    output track_ctl_t                     track_ctl,
+    input  track_status_t                  track_status
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -44,8 +46,16 @@ module tbx_regs
 
   // Unit register pages
   localparam logic [APB_ADDR_BITS-1:0] ADDR_PAGES = 16'h0100;
+  localparam logic [APB_ADDR_BITS-1:0] ADDR_TRACK_PAGE = 16'h0200;
   localparam int unsigned PAGE_MON = 0;
   localparam int unsigned PAGE_PPS = 1;
+
+  // Per-tone tracking region
+  localparam logic [APB_ADDR_BITS-1:0] ADDR_REGION = 16'hC000;
+  localparam int unsigned REGION_BITS = 14;
+  localparam int unsigned REGION_TONE_LSB = 4;
+  localparam int unsigned REGION_WORD_LSB = 2;
+  localparam int unsigned REGION_TONE_FIELD = REGION_BITS - REGION_TONE_LSB;
 
   // Main page interface
   typedef struct packed {
@@ -96,6 +106,9 @@ module tbx_regs
     logic                     write_control;
     logic                     write_gain;
     logic                     write_phase;
+    logic                     write_return;
+    logic                     write_setting;
+    logic                     setting_on;
     logic [APB_DATA_BITS-1:0] wdata;
     logic [DELAY_BITS-1:0]    delay;
     logic                     host_en;
@@ -122,7 +135,21 @@ module tbx_regs
     fe_cfg_t                  fe_written;
     logic                     sweep_running;
     logic                     sweep_late;
+    logic                     track_written;
+    logic                     off_pending;
+    logic                     track_pass;
+    logic                     loop_on;
+    logic                     cancel;
+    logic                     pass_read;
+    logic [TONE_INDEX_BITS-1:0] pass_tone;
   } change_rsp_t;
+
+  // Mode writes of the tracking page
+  typedef struct packed {
+    logic write_return;
+    logic write_setting;
+    logic setting_on;
+  } track_page_ctl_t;
 
   // APB request fields
   logic                         psel_q;
@@ -141,6 +168,9 @@ module tbx_regs
   logic     [    TONE_BITS-1:0] table_tone;
   logic                         table_word;
   logic                         page_region;
+  logic                         track_page_hit;
+  logic                         region_hit;
+  logic                         region_access;
 
   // Pages and response
   main_req_t                    main_req;
@@ -150,6 +180,11 @@ module tbx_regs
   page_rsp_t                    mon_page_rsp;
   page_req_t                    pps_page_req;
   page_rsp_t                    pps_page_rsp;
+  page_req_t                    track_page_req;
+  page_rsp_t                    track_page_rsp;
+  track_page_ctl_t              track_page_ctl;
+  track_mode_e                  track_mode;
+  track_cfg_t                   track_cfg;
   logic                         ready;
   logic     [APB_DATA_BITS-1:0] rdata;
   logic     [   ERROR_BITS-1:0] fail;
@@ -205,6 +240,17 @@ module tbx_regs
   assign table_region = (address[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]
       == ADDR_TABLE[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]);
 
+  assign track_page_hit = (address[APB_ADDR_BITS-1:PAGE_OFFSET_BITS]
+      == ADDR_TRACK_PAGE[APB_ADDR_BITS-1:PAGE_OFFSET_BITS]);
+
+  if (TONE_BITS < REGION_TONE_FIELD) begin : g_region_small
+    assign region_hit = (address[APB_ADDR_BITS-1:REGION_BITS] == ADDR_REGION[APB_ADDR_BITS-1:REGION_BITS])
+        && (address[1:0] == 2'b00) && (address[REGION_BITS-1:REGION_TONE_LSB+TONE_BITS] == '0);
+  end else begin : g_region_full
+    assign region_hit = (address[APB_ADDR_BITS-1:REGION_BITS] == ADDR_REGION[APB_ADDR_BITS-1:REGION_BITS])
+        && (address[1:0] == 2'b00);
+  end
+
   if (TONE_BITS < TABLE_TONE_FIELD) begin : g_table_small
     assign table_hit = table_region && (address[1:0] == 2'b00)
         && (address[TABLE_BANK_BIT-1:TABLE_TONE_LSB+TONE_BITS] == '0);
@@ -217,9 +263,10 @@ module tbx_regs
     ready       = 1'b1;
     rdata       = '0;
     fail        = '0;
-    write_word0 = 1'b0;
-    host_en     = 1'b0;
-    host_we     = 1'b0;
+    write_word0   = 1'b0;
+    host_en       = 1'b0;
+    host_we       = 1'b0;
+    region_access = 1'b0;
 
     if (write && !strobe_full) begin
       fail[ERR_ADDRESS] = 1'b1;
@@ -234,6 +281,9 @@ module tbx_regs
         rdata = pps_page_rsp.rdata;
         fail  = pps_page_rsp.fail;
       end
+    end else if (track_page_hit) begin
+      rdata = track_page_rsp.rdata;
+      fail  = track_page_rsp.fail;
     end else if (table_hit && write) begin
       if (table_bank == change_rsp.active_bank || change_rsp.pending_swap) begin
         fail[ERR_TABLE] = 1'b1;
@@ -253,6 +303,12 @@ module tbx_regs
       end else begin
         rdata = change_rsp.read_entry[APB_DATA_BITS-1:0];
       end
+    end else if (region_hit && write && address[REGION_WORD_LSB+1]) begin
+      fail[ERR_ADDRESS] = 1'b1;
+    end else if (region_hit) begin
+      ready         = track_status.region_done;
+      region_access = access;
+      rdata         = track_status.region_rdata;
     end else begin
       fail[ERR_ADDRESS] = 1'b1;
     end
@@ -304,6 +360,8 @@ module tbx_regs
         && address[PAGE_OFFSET_BITS] == 1'(PAGE_MON);
     pps_page_req.access = access && page_region && (strobe_full || !write)
         && address[PAGE_OFFSET_BITS] == 1'(PAGE_PPS);
+    track_page_req        = mon_page_req;
+    track_page_req.access = access && track_page_hit && (strobe_full || !write);
   end
 
   tbx_main_regs #(
@@ -321,6 +379,7 @@ module tbx_regs
       .fe_status (fe_status),
       .events    (events),
       .error_bits(error_bits),
+      .track_busy((track_mode != TRACK_OFF) || change_rsp.loop_on),
       .ctl       (main_ctl)
   );
 
@@ -349,6 +408,24 @@ module tbx_regs
       .pps_status(pps_status)
   );
 
+  tbx_track_regs #(
+      .req_t   (page_req_t),
+      .rsp_t   (page_rsp_t),
+      .status_t(change_rsp_t),
+      .ctl_t   (track_page_ctl_t)
+  ) u_track_regs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (track_page_req),
+      .rsp         (track_page_rsp),
+      .status      (change_rsp),
+      .time_rsp    (time_rsp),
+      .track_status(track_status),
+      .mode        (track_mode),
+      .cfg         (track_cfg),
+      .ctl         (track_page_ctl)
+  );
+
   // Changes, held settings and the tone table
   assign change_req.complete       = complete;
   assign change_req.start          = main_ctl.start;
@@ -367,6 +444,9 @@ module tbx_regs
   assign change_req.write_control  = main_ctl.write_control;
   assign change_req.write_gain     = main_ctl.write_gain;
   assign change_req.write_phase    = main_ctl.write_phase;
+  assign change_req.write_return   = track_page_ctl.write_return;
+  assign change_req.write_setting  = track_page_ctl.write_setting;
+  assign change_req.setting_on     = track_page_ctl.setting_on;
   assign change_req.wdata          = wdata;
   assign change_req.delay          = main_ctl.delay;
   assign change_req.host_en        = host_en;
@@ -388,12 +468,27 @@ module tbx_regs
       .time_rsp(time_rsp),
       .stage_wr(stage_wr),
       .headroom(headroom),
-      .fe_cfg  (fe_cfg)
+      .fe_cfg  (fe_cfg),
+      .track_status(track_status)
   );
 
   assign tone_cfg.n_pending = change_rsp.n_pending;
   assign tone_cfg.delay     = main_ctl.delay;
   assign tone_cfg.delay_wr  = main_ctl.delay_wr;
+
+  // Drive the loop
+  // A region access is held from its first access cycle to the cycle of region_done.
+  assign track_ctl.mode          = track_mode;
+  assign track_ctl.cfg           = track_cfg;
+  assign track_ctl.hold          = change_rsp.pending;
+  assign track_ctl.cancel        = change_rsp.cancel;
+  assign track_ctl.pass_read     = change_rsp.pass_read;
+  assign track_ctl.pass_tone     = change_rsp.pass_tone;
+  assign track_ctl.region_access = region_access;
+  assign track_ctl.region_write  = write;
+  assign track_ctl.region_tone   = TONE_INDEX_BITS'(address[REGION_TONE_LSB+:TONE_BITS]);
+  assign track_ctl.region_word   = address[REGION_WORD_LSB+:2];
+  assign track_ctl.region_wdata  = wdata;
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals
