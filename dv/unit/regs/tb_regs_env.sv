@@ -59,6 +59,15 @@ module tb_regs_env
   localparam logic [15:0] PPS_STATUS = 16'h19C;
   localparam logic [15:0] PPS_CAPTURE_LO = 16'h1A0;
   localparam logic [15:0] PPS_COUNTER_BASE = 16'h1A8;
+  localparam logic [15:0] TRACK_MODE = 16'h200;
+  localparam logic [15:0] TRACK_STATUS = 16'h204;
+  localparam logic [15:0] TRACK_SCALE = 16'h208;
+  localparam logic [15:0] TRACK_GAIN = 16'h20C;
+  localparam logic [15:0] TRACK_BOUND = 16'h210;
+  localparam logic [15:0] TRACK_OUTLIER = 16'h214;
+  localparam logic [15:0] TRACK_STEP = 16'h218;
+  localparam logic [15:0] TRACK_COUNTER_BASE = 16'h220;
+  localparam logic [15:0] REGION_BASE = 16'hC000;
   localparam logic [15:0] TABLE_BASE = 16'h8000;
   localparam int unsigned COUNTERS = 7;
 
@@ -82,6 +91,16 @@ module tb_regs_env
   localparam logic [31:0] PPS_ARMED = 32'h2;
   localparam logic [31:0] STATUS_SETTINGS = 32'h200;
   localparam logic [31:0] STATUS_SWEEP = 32'h400;
+  localparam logic [31:0] STATUS_PENDING = 32'h8;
+  localparam logic [31:0] STATUS_STAGING = 32'h10;
+  localparam logic [31:0] RUN = 32'h1;
+  localparam logic [31:0] HOLD = 32'h2;
+  localparam logic [31:0] LOOP_ON = 32'h1;
+  localparam logic [31:0] IN_FLIGHT = 32'h2;
+  localparam logic [31:0] RETURN_PENDING = 32'h4;
+  localparam logic [31:0] TRACK_PASS = 32'h8;
+  localparam longint TRACK_PIPE_TAIL = PIPE_TAIL + 1;
+  localparam longint REGION_WAIT_LIMIT = 3 * TONES / 2 + 32;
   localparam logic [31:0] SWEEP_RUNNING = 32'h1_0000;
   localparam logic [31:0] SWEEP_LATE = 32'h2_0000;
   localparam longint HEADROOM_LAG = 8;
@@ -165,6 +184,25 @@ module tb_regs_env
   time_flush_t                    time_flush;
   logic                           pps = 1'b0;
 
+  // Tracking loop stand-in
+  track_ctl_t                     track_ctl;
+  track_status_t                  track_status = '0;
+  int                             decided      [TONES];
+  logic       [31:0]              region_word  [TONES] [4];
+  int                             region_latency = 1;
+  longint                         region_busy_until = -1;
+  longint                         region_done_at;
+  longint                         region_accesses;
+  longint                         track_landed_at[$];
+  longint                         cancel_at    [$];
+  longint                         pass_reads;
+  longint                         mode_changed_at;
+  longint                         hold_rose_at;
+  longint                         stage_cancel_at[$];
+  longint                         track_pass_cycles;
+  longint                         host_pass_cycles;
+  track_tag_t                     tag_seen;
+
   // Test model
   entry_t                         table_model  [    2] [TONES];
   longint                         epoch_model;
@@ -191,7 +229,9 @@ module tb_regs_env
       .mon_cfg   (mon_cfg),
       .mon_events(mon_events),
       .pps_cfg   (pps_cfg),
-      .pps_status(pps_status)
+      .pps_status(pps_status),
+      .track_ctl   (track_ctl),
+      .track_status(track_status)
   );
 
   tbx_time #(
@@ -336,6 +376,116 @@ module tb_regs_env
       ready_before = 1'b0;
       push_due     = 1'b0;
       run_before   = 1'b0;
+    end
+  end
+
+  // Answer for the loop: the region, the offsets of a tracking pass, and the landings seen
+  // The region answers region_latency cycles into its access, counted from the end of a busy span
+  // when one is set. The offset of a tone read by a tracking pass comes two cycles after the read.
+  initial begin
+    logic signed [TRACK_OFFSET_BITS-1:0] offset_next;
+    logic signed [TRACK_OFFSET_BITS-1:0] offset_late;
+    logic [31:0] rdata_next;
+    bit done_next;
+    bit done_before;
+    longint waited;
+    track_ctl_t held;
+    track_mode_e held_mode;
+    bit hold_before;
+    offset_late = '0;
+    done_before = 1'b0;
+    held_mode = TRACK_OFF;
+    hold_before = 1'b0;
+    waited = 0;
+    held = '0;
+    forever begin
+      @(negedge clk);
+      done_next   = 1'b0;
+      rdata_next  = '0;
+      offset_next = '0;
+      if (rst_n !== 1'b1) begin
+        waited = 0;
+      end else begin
+        if (done_before) begin
+          check(!track_ctl.region_access, "region request held after region_done");
+        end
+        if (track_status.region_done) begin
+          check(apb_rsp.pready === 1'b1, "no APB completion in the cycle of region_done");
+          check(!$isunknown(apb_rsp.prdata), "unknown read data of a region access");
+          region_done_at = cyc;
+          waited = 0;
+        end else if (track_ctl.region_access) begin
+          if (waited > 0) begin
+            check(track_ctl.region_write == held.region_write
+                  && track_ctl.region_tone == held.region_tone
+                  && track_ctl.region_word == held.region_word
+                  && (!held.region_write || track_ctl.region_wdata == held.region_wdata),
+                  "region request changed while waiting");
+          end else begin
+            region_accesses++;
+          end
+          held = track_ctl;
+          waited++;
+          check(apb_rsp.pready !== 1'b1, "region access completed without region_done");
+          check(int'(track_ctl.region_tone) < TONES, "region tone beyond the tone count");
+          check(!track_ctl.region_write || track_ctl.region_word < 2,
+                "write of a read-only region word reached the loop");
+          if (cyc >= region_busy_until && waited >= region_latency) begin
+            done_next = 1'b1;
+            if (track_ctl.region_write) begin
+              region_word[track_ctl.region_tone][track_ctl.region_word] =
+                  (track_ctl.region_word == 0) ? track_ctl.region_wdata
+                                               : {31'd0, track_ctl.region_wdata[0]};
+            end else begin
+              rdata_next = region_word[track_ctl.region_tone][track_ctl.region_word];
+            end
+          end
+        end else begin
+          waited = 0;
+        end
+        done_before = track_status.region_done;
+        if (track_ctl.pass_read) begin
+          pass_reads++;
+          offset_next = TRACK_OFFSET_BITS'(decided[track_ctl.pass_tone]);
+        end
+        if (time_rsp.track_landed) begin
+          track_landed_at.push_back(cyc);
+        end
+        if (track_ctl.cancel) begin
+          cancel_at.push_back(cyc);
+        end
+        if (track_ctl.mode != held_mode) begin
+          mode_changed_at = cyc;
+        end
+        held_mode = track_ctl.mode;
+        if (track_ctl.hold && !hold_before) begin
+          hold_rose_at = cyc;
+        end
+        hold_before = track_ctl.hold;
+        if (u_regs.u_change.table_req.stage_cancel) begin
+          stage_cancel_at.push_back(cyc);
+          check(u_regs.u_change.table_req.stage_start || u_regs.u_change.sweep_rsp.cancel,
+                "tracking pass abandoned without the start of the host pass");
+        end
+        if (u_regs.u_change.table_rsp.stage_busy) begin
+          if (u_regs.u_change.table_req.stage_track) begin
+            track_pass_cycles++;
+          end else begin
+            host_pass_cycles++;
+          end
+        end
+        if (desc_push.push) begin
+          tag_seen = desc_push.desc.tag;
+        end
+        check(!time_req.change_cancel || (track_ctl.cancel && time_req.change_track),
+              "sequencer cancel without a tracking change");
+      end
+      @(posedge clk);
+      #(DRIVE_SKEW);
+      track_status.region_done  = done_next;
+      track_status.region_rdata = rdata_next;
+      track_status.pass_offset  = offset_late;
+      offset_late               = offset_next;
     end
   end
 
@@ -535,6 +685,29 @@ module tb_regs_env
     sweep_model = 0;
     epoch_seen  = 0;
     count_jump  = 0;
+    track_landed_at.delete();
+    cancel_at.delete();
+    stage_cancel_at.delete();
+    track_pass_cycles = 0;
+    host_pass_cycles = 0;
+    mode_changed_at = -1;
+    hold_rose_at = -1;
+    track_status.request = 1'b0;
+    track_status.in_flight = 1'b0;
+    track_status.lockout = 1'b0;
+    track_status.outliers = '0;
+    track_status.reacquires = '0;
+    track_status.bound_hits = '0;
+    region_accesses = 0;
+    pass_reads = 0;
+    region_busy_until = -1;
+    region_latency = 1;
+    for (int tone = 0; tone < TONES; tone++) begin
+      decided[tone] = 0;
+      for (int word = 0; word < 4; word++) begin
+        region_word[tone][word] = 32'h0;
+      end
+    end
     delay_model = DELAY_RESET;
     for (int bank = 0; bank < 2; bank++) begin
       for (int tone = 0; tone < TONES; tone++) begin
@@ -845,12 +1018,14 @@ module tb_regs_env
     expect_reject(1'b0, 16'h7FFC, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h0002, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h8001, 0, 4'h0, E_ADDRESS);
-    expect_reject(1'b0, 16'hC000, 0, 4'h0, E_ADDRESS);
-    expect_reject(1'b0, 16'hE008, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'hC002, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b1, 16'hC00C, 0, 4'hF, E_ADDRESS);
+    expect_reject(1'b0, 16'h0280, 0, 4'h0, E_ADDRESS);
     if (TONES < 1024) begin
       expect_reject(1'b0, entry_address(0, TONES, 0), 0, 4'h0, E_ADDRESS);
       expect_reject(1'b0, entry_address(1, TONES, 1), 0, 4'h0, E_ADDRESS);
       expect_reject(1'b1, entry_address(1, TONES, 0), 0, 4'hF, E_ADDRESS);
+      expect_reject(1'b0, REGION_BASE + 16'(16 * TONES) + 16'd8, 0, 4'h0, E_ADDRESS);
     end
     expect_reject(1'b1, ID, 1, 4'hF, E_ADDRESS);
     expect_reject(1'b1, CONFIG, 1, 4'hF, E_ADDRESS);
@@ -862,7 +1037,7 @@ module tb_regs_env
     expect_reject(1'b1, DC_IM, 1, 4'hF, E_ADDRESS);
     expect_reject(1'b1, COUNT_LO, 1, 4'hF, E_ADDRESS);
     expect_reject(1'b1, COUNT_HI, 1, 4'hF, E_ADDRESS);
-    expect_reject(1'b1, 16'h0200, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, 16'h02FC, 1, 4'hF, E_ADDRESS);
     expect_reject(1'b1, N_NEXT, 4096, 4'h7, E_ADDRESS);
     expect_reject(1'b1, HEADROOM, 1, 4'h0, E_ADDRESS);
     read_expect(N_NEXT, 1024);
@@ -1842,6 +2017,530 @@ module tb_regs_env
     read_expect(ERROR, 0);
   endtask
 
+  // Per-tone region address
+  function automatic logic [15:0] region_address(input int tone, input int word);
+    return REGION_BASE + 16'(16 * tone) + 16'(4 * word);
+  endfunction
+
+  // Region access that must complete when the stand-in answers
+  task automatic region_access(input bit write, input int tone, input int word,
+                               input logic [31:0] data, output logic [31:0] rdata,
+                               output longint waits);
+    bit error;
+    longint done_cycle;
+    longint begin_cycle;
+    longint accesses;
+    accesses = region_accesses;
+    begin_cycle = cyc + 1;
+    apb(write, region_address(tone, word), data, 4'hF, rdata, error, done_cycle);
+    check(!error, $sformatf("region access to tone %0d word %0d rejected", tone, word));
+    check_value("region requests of one access", region_accesses - accesses, 1);
+    check_value("region access completion", done_cycle, region_done_at);
+    waits = done_cycle - begin_cycle;
+  endtask
+
+  // Pulse a tracking request in the given cycle
+  task automatic track_request_at(input longint cycle);
+    goto_cycle(cycle);
+    track_status.request = 1'b1;
+    step();
+    track_status.request = 1'b0;
+  endtask
+
+  // Draw the decided offset of every tone, zero for about a quarter of them
+  task automatic draw_offsets(input int bound);
+    for (int tone = 0; tone < TONES; tone++) begin
+      decided[tone] = ($urandom_range(0, 3) == 0) ? 0
+          : int'($urandom_range(0, 2 * bound)) - bound;
+    end
+  endtask
+
+  // Check one tracking pass at the lanes against the table words moved by the decided offsets
+  task automatic check_track_pass(input string step, input longint request_cycle, input int bank,
+                                  input int n);
+    longint stage_start;
+    longint ready_cycle;
+    entry_t entry;
+    int word;
+    stage_start = (request_cycle + 1 > TONES) ? request_cycle + 1 : TONES;
+    ready_cycle = stage_start + TONES + PIPE_TAIL;
+    while (cyc < ready_cycle + 2) begin
+      @(negedge clk);
+    end
+    check_value($sformatf("%s: change_ready rises", step), ready_rise.size(), 1);
+    check_value($sformatf("%s: change_ready cycle", step), ready_rise[0], ready_cycle);
+    check_value($sformatf("%s: staging writes", step), writes.size(), TONES);
+    check_value($sformatf("%s: offsets asked of the loop", step), pass_reads, TONES);
+    foreach (writes[index]) begin
+      entry = table_model[bank][index];
+      word  = swept_word(entry.w, longint'(decided[index]), n);
+      check_value($sformatf("%s: tone order", step), writes[index].tone, index);
+      check_value($sformatf("%s: wq of tone %0d (w %0d, offset %0d)", step, index, entry.w,
+                            decided[index]), writes[index].wq, split_q(word, n));
+      check_value($sformatf("%s: wr of tone %0d (w %0d, offset %0d)", step, index, entry.w,
+                            decided[index]), writes[index].wr, split_r(word, n));
+      check_value($sformatf("%s: offset of tone %0d", step, index), writes[index].offset,
+                  entry.offset);
+      check(writes[index].cycle + LANES_LEAD <= ready_cycle, "staging write too late");
+    end
+    check_value($sformatf("%s: cycles of the pass marked as tracking", step), track_pass_cycles,
+                TONES + PIPE_TAIL);
+    check_value($sformatf("%s: cycles of the pass marked as host", step), host_pass_cycles, 0);
+    writes.delete();
+    ready_rise.delete();
+    pass_reads = 0;
+    track_pass_cycles = 0;
+  endtask
+
+  task automatic check_tracked_lanes(input string step, input int bank, input int n);
+    for (int tone = 0; tone < TONES; tone++) begin
+      entry_t entry;
+      int word;
+      entry = table_model[bank][tone];
+      word  = swept_word(entry.w, longint'(decided[tone]), n);
+      check(active[tone].wq == split_q(word, n) && active[tone].wr == split_r(word, n)
+              && active[tone].offset == entry.offset && active[tone].amp == entry.amp
+              && active[tone].enable == entry.enable,
+            $sformatf("%s: tracked lane parameters of tone %0d", step, tone));
+    end
+  endtask
+
+  // Tracking page: reset values, fields, rejections, counters and the per-tone region
+  task automatic test_track_page();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint waits;
+    int tone;
+    $display("tb_regs %s: tracking page and per-tone region", name);
+    reset_plain();
+    read_expect(TRACK_MODE, 0);
+    read_expect(TRACK_STATUS, 0);
+    read_expect(TRACK_SCALE, 0);
+    read_expect(TRACK_GAIN, 2);
+    read_expect(TRACK_BOUND, 8);
+    read_expect(TRACK_OUTLIER, 32'h0008_0400);
+    read_expect(TRACK_STEP, 32'h0000_2001);
+    for (int index = 0; index < 4; index++) begin
+      read_expect(TRACK_COUNTER_BASE + 16'(4 * index), 0);
+    end
+    check(track_ctl.mode == TRACK_OFF && track_ctl.cfg.scale == 0 && track_ctl.cfg.gain == 2
+            && track_ctl.cfg.bound == 8 && track_ctl.cfg.outlier_limit == 16'h0400
+            && track_ctl.cfg.outlier_runs == 8 && track_ctl.cfg.step == 1
+            && track_ctl.cfg.hysteresis == 8'h20, "loop settings after reset");
+    check(!track_ctl.hold && !track_ctl.cancel && !track_ctl.region_access, "loop control after reset");
+    check(!time_req.change_track && !time_req.change_off && !time_req.change_cancel
+            && !time_req.track_on_next, "sequencer tracking request after reset");
+
+    // Field masks, and the settings reach the loop in the cycle after the write
+    apb(1'b1, TRACK_SCALE, 32'hFFFF_FFFF, 4'hF, rdata, error, done_cycle);
+    check(!error && track_ctl.cfg.scale == 5'h1F, "scale write");
+    read_expect(TRACK_SCALE, 32'h1F);
+    write_ok(TRACK_GAIN, 32'hFFFF_FFF5);
+    read_expect(TRACK_GAIN, 32'h5);
+    write_ok(TRACK_BOUND, 32'hFFFF_FFFF);
+    read_expect(TRACK_BOUND, 32'h3FF);
+    write_ok(TRACK_OUTLIER, 32'hFFFF_FFFF);
+    read_expect(TRACK_OUTLIER, 32'h00FF_FFFF);
+    write_ok(TRACK_STEP, 32'hFFFF_FFFF);
+    read_expect(TRACK_STEP, 32'h0000_FFFF);
+    write_ok(TRACK_SCALE, 32'h0000_0013);
+    write_ok(TRACK_GAIN, 32'h0000_0007);
+    write_ok(TRACK_BOUND, 32'h0000_0123);
+    write_ok(TRACK_OUTLIER, 32'h1234_5678);
+    write_ok(TRACK_STEP, 32'h0000_4003);
+    check(track_ctl.cfg.scale == 5'h13 && track_ctl.cfg.gain == 4'h7 && track_ctl.cfg.bound == 10'h123
+            && track_ctl.cfg.outlier_limit == 16'h5678 && track_ctl.cfg.outlier_runs == 8'h34
+            && track_ctl.cfg.step == 8'h03 && track_ctl.cfg.hysteresis == 8'h40,
+          "loop settings as written");
+
+    // Rejections of the page, none of which changes a register
+    expect_reject(1'b1, TRACK_MODE, 3, 4'hF, E_VALUE);
+    expect_reject(1'b1, TRACK_MODE, 32'hFFFF_FFFF, 4'hF, E_VALUE);
+    expect_reject(1'b1, TRACK_STEP, 32'h0000_FF00, 4'hF, E_VALUE);
+    expect_reject(1'b1, TRACK_STEP, 32'hFFFF_0000, 4'hF, E_VALUE);
+    expect_reject(1'b1, TRACK_STATUS, 0, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, TRACK_SCALE, 1, 4'h3, E_ADDRESS);
+    expect_reject(1'b1, TRACK_MODE, RUN, 4'h1, E_ADDRESS);
+    expect_reject(1'b0, 16'h021C, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b1, 16'h021C, 0, 4'hF, E_ADDRESS);
+    expect_reject(1'b0, 16'h0230, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h027C, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h0202, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h0280, 0, 4'h0, E_ADDRESS);
+    read_expect(TRACK_MODE, 0);
+    read_expect(TRACK_STEP, 32'h0000_4003);
+    read_expect(TRACK_SCALE, 32'h13);
+    check(track_ctl.mode == TRACK_OFF && time_req.track_on_next == 1'b0, "mode after rejections");
+
+    // Count up to two loop events a cycle, clear with two events in the clearing cycle
+    for (int index = 1; index < 4; index++) begin
+      track_status.outliers   = (index == 1) ? 2'd2 : 2'd0;
+      track_status.reacquires = (index == 2) ? 2'd2 : 2'd0;
+      track_status.bound_hits = (index == 3) ? 2'd2 : 2'd0;
+      step();
+      track_status.outliers   = (index == 1) ? 2'd1 : 2'd0;
+      track_status.reacquires = (index == 2) ? 2'd1 : 2'd0;
+      track_status.bound_hits = (index == 3) ? 2'd1 : 2'd0;
+      step();
+      track_status.outliers   = '0;
+      track_status.reacquires = '0;
+      track_status.bound_hits = '0;
+      read_expect(TRACK_COUNTER_BASE + 16'(4 * index), 3);
+    end
+    read_expect(TRACK_COUNTER_BASE, 0);
+    fork
+      apb(1'b1, TRACK_COUNTER_BASE + 16'd4, 32'hFFFF_FFFF, 4'hF, rdata, error, done_cycle);
+      begin
+        step();
+        track_status.outliers = 2'd2;
+        track_status.bound_hits = 2'd1;
+        step();
+        track_status.outliers = 2'd0;
+        track_status.bound_hits = 2'd0;
+      end
+    join
+    check(!error, "outlier counter clear");
+    read_expect(TRACK_COUNTER_BASE + 16'd4, 2);
+    read_expect(TRACK_COUNTER_BASE + 16'd12, 4);
+    read_expect(TRACK_COUNTER_BASE + 16'd8, 3);
+    @(negedge clk);
+    u_regs.u_track_regs.u_counters.counter[2] = 32'hFFFF_FFFE;
+    step();
+    repeat (2) begin
+      track_status.reacquires = 2'd2;
+      step();
+    end
+    track_status.reacquires = 2'd0;
+    read_expect(TRACK_COUNTER_BASE + 16'd8, 32'hFFFF_FFFF);
+    write_ok(TRACK_COUNTER_BASE + 16'd8, 0);
+    read_expect(TRACK_COUNTER_BASE + 16'd8, 0);
+
+    // Region words 0 and 1 written and read back through the loop, at every answer latency
+    for (int latency = 1; latency <= 4; latency++) begin
+      logic [31:0] eta;
+      region_latency = latency;
+      tone = (latency == 4) ? TONES - 1 : int'($urandom_range(0, TONES - 1));
+      eta = $urandom();
+      region_access(1'b1, tone, 0, eta, rdata, waits);
+      check_value("region write wait", waits, latency);
+      check(track_ctl.region_wdata == eta, "region write data");
+      region_access(1'b1, tone, 1, 32'hFFFF_FFFF, rdata, waits);
+      region_access(1'b0, tone, 0, 0, rdata, waits);
+      check_value("region read wait", waits, latency);
+      check_value($sformatf("eta of tone %0d", tone), longint'(rdata), longint'(eta));
+      region_access(1'b0, tone, 1, 0, rdata, waits);
+      check_value($sformatf("enable of tone %0d", tone), longint'(rdata), 1);
+      region_word[tone][2] = $urandom();
+      region_word[tone][3] = $urandom();
+      region_access(1'b0, tone, 2, 0, rdata, waits);
+      check_value("offset word", longint'(rdata), longint'(region_word[tone][2]));
+      region_access(1'b0, tone, 3, 0, rdata, waits);
+      check_value("estimate word", longint'(rdata), longint'(region_word[tone][3]));
+    end
+
+    // Region requests that never reach the loop
+    waits = region_accesses;
+    expect_reject(1'b1, region_address(0, 2), 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, region_address(TONES - 1, 3), 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, region_address(1, 0), 1, 4'h7, E_ADDRESS);
+    expect_reject(1'b0, region_address(2, 1) + 16'd1, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b1, region_address(3, 0) + 16'd2, 0, 4'hF, E_ADDRESS);
+    if (TONES < 1024) begin
+      expect_reject(1'b0, region_address(TONES, 0), 0, 4'h0, E_ADDRESS);
+      expect_reject(1'b1, region_address(TONES, 1), 0, 4'hF, E_ADDRESS);
+      expect_reject(1'b0, 16'hFFFC, 0, 4'h0, E_ADDRESS);
+    end
+    check_value("region requests of rejected accesses", region_accesses, waits);
+
+    // Wait out the longest busy span of the region
+    region_latency = 4;
+    region_busy_until = cyc + REGION_WAIT_LIMIT;
+    region_access(1'b0, 0, 0, 0, rdata, waits);
+    check_value("region wait behind a busy span", waits, REGION_WAIT_LIMIT);
+    region_busy_until = -1;
+    region_latency = 1;
+    read_expect(ERROR, 0);
+  endtask
+
+  // Mode changes, tracking passes, commits over them and the return to OFF
+  task automatic test_track_loop();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint first;
+    longint landing;
+    longint boundary;
+    longint request_cycle;
+    longint commit_cycle;
+    longint ready_cycle;
+    $display("tb_regs %s: tracking modes and passes", name);
+    start_short_windows("tracking setup", first);
+    check_marks("tracking setup");
+
+    // Turn the loop on while running: a held setting with a new epoch
+    apb(1'b1, TRACK_MODE, 32'hFFFF_FFF1, 4'hF, rdata, error, done_cycle);
+    check(!error, "RUN while running");
+    @(negedge clk);
+    #(DRIVE_SKEW);
+    check_value("mode reaches the loop", mode_changed_at, done_cycle + 1);
+    read_expect(TRACK_MODE, RUN);
+    read(STATUS, rdata);
+    check(rdata[9] && !rdata[3], "RUN held as a setting");
+    check(time_req.track_on_next, "loop setting to the sequencer");
+    read_expect(TRACK_STATUS, 0);
+    expect_reject(1'b1, SWEEP_CONTROL, GO, 4'hF, E_SWEEP);
+    landing = start_from(first, 1024, done_cycle / 2 + 4);
+    void'(expect_boundaries(first, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 0, 1, 1024);
+    wait_index(landing + 1);
+    check_marks("loop on at a settings landing");
+    check_value("settings landing of the loop", settled_at.size(), 1);
+    settled_at.delete();
+    check(tag_seen.track && !tag_seen.land && !tag_seen.clear, "tags of the first tracked window");
+    read_expect(TRACK_STATUS, LOOP_ON);
+    read(STATUS, rdata);
+    check(!rdata[9], "setting landed");
+    first = landing;
+
+    // RUN and HOLD while the loop is on change the register alone
+    apb(1'b1, TRACK_MODE, HOLD, 4'hF, rdata, error, done_cycle);
+    check(!error, "HOLD while on");
+    @(negedge clk);
+    #(DRIVE_SKEW);
+    check_value("HOLD reaches the loop", mode_changed_at, done_cycle + 1);
+    check(track_ctl.mode == TRACK_HOLD, "HOLD to the loop");
+    read(STATUS, rdata);
+    check(!rdata[9] && !rdata[3], "HOLD is neither a setting nor a change");
+    apb(1'b1, TRACK_MODE, RUN, 4'hF, rdata, error, done_cycle);
+    @(negedge clk);
+    #(DRIVE_SKEW);
+    check_value("RUN reaches the loop", mode_changed_at, done_cycle + 1);
+    expect_reject(1'b1, SWEEP_CONTROL, GO, 4'hF, E_SWEEP);
+
+    // A tracking pass, with commits left free and the landing without an epoch
+    draw_offsets(8);
+    track_pass_cycles = 0;
+    host_pass_cycles = 0;
+    request_cycle = cyc + 10;
+    track_request_at(request_cycle);
+    track_status.in_flight = 1'b1;
+    read(STATUS, rdata);
+    check(!rdata[3] && rdata[4], "STATUS during a tracking pass");
+    read_expect(TRACK_STATUS, LOOP_ON | IN_FLIGHT | TRACK_PASS);
+    check(time_req.change_track && !time_req.change_off && !track_ctl.hold,
+          "tracking change to the sequencer");
+    ready_cycle = request_cycle + TONES + TRACK_PIPE_TAIL;
+    check_track_pass("tracking pass", request_cycle, 1, 1024);
+    read_expect(TRACK_STATUS, LOOP_ON | IN_FLIGHT);
+    landing = start_from(first, 1024, ready_cycle / 2 + 4);
+    void'(expect_boundaries(first, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 1, 0, 1024);
+    wait_index(landing + 1);
+    check_marks("tracking landing");
+    check_value("host landings at a tracking landing", landed_at.size(), 0);
+    check_value("tracking landings", track_landed_at.size(), 1);
+    check_value("tracking landing cycle", track_landed_at[0], 2 * landing);
+    check(tag_seen.land && tag_seen.count == 1 && tag_seen.track, "tags at a tracking landing");
+    check(!time_req.change_track && !time_req.change_ready, "tracking change after its landing");
+    read_expect(TRACK_COUNTER_BASE, 1);
+    read_expect(EPOCH, 32'(epoch_model));
+    check_tracked_lanes("tracking landing", 1, 1024);
+    track_landed_at.delete();
+    track_status.in_flight = 1'b0;
+    first = landing;
+
+    // A commit abandons the tracking pass that it meets and starts its own at once
+    cancel_at.delete();
+    stage_cancel_at.delete();
+    draw_offsets(8);
+    request_cycle = cyc + 10;
+    track_request_at(request_cycle);
+    write_at(request_cycle + 10, COMMIT, NEW_N, error);
+    commit_cycle = request_cycle + 10;
+    check(!error, "commit over a tracking pass");
+    check_value("cancel to the loop", cancel_at.size(), 1);
+    check_value("cancel cycle", cancel_at[0], commit_cycle);
+    check_value("staging cancel", stage_cancel_at.size(), 1);
+    check_value("staging cancel cycle", stage_cancel_at[0], commit_cycle);
+    @(negedge clk);
+    #(DRIVE_SKEW);
+    check_value("hold from the cycle after the commit", hold_rose_at, commit_cycle + 1);
+    check(!time_req.change_track && track_ctl.hold, "commit ends the tracking change");
+    read(STATUS, rdata);
+    check(rdata[3] && rdata[4], "commit pending over the abandoned pass");
+    track_request_at(cyc + 20);
+    track_pass_cycles = 0;
+    host_pass_cycles = 0;
+    check_staging("commit over a tracking pass", commit_cycle, 1, 1024);
+    check_value("offsets asked by the abandoned pass", pass_reads, 10);
+    pass_reads = 0;
+    landing = start_from(first, 1024, (commit_cycle + 1 + TONES + PIPE_TAIL) / 2 + 4);
+    void'(expect_boundaries(first, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 1, 1, 1024);
+    wait_index(landing + 1);
+    check_marks("commit over a tracking pass");
+    check(!track_ctl.hold, "hold after the landing");
+    check_value("tracking landings after the commit", track_landed_at.size(), 0);
+    check(tag_seen.clear && !tag_seen.land, "tags at the commit's landing");
+    check_lanes("commit over a tracking pass", 1, 1024);
+    landed_at.delete();
+    cancel_at.delete();
+    stage_cancel_at.delete();
+    first = landing;
+
+    // A commit after the tracking pass completed keeps the change from landing
+    draw_offsets(8);
+    track_pass_cycles = 0;
+    host_pass_cycles = 0;
+    request_cycle = 2 * first + 6;
+    track_request_at(request_cycle);
+    ready_cycle = request_cycle + TONES + TRACK_PIPE_TAIL;
+    check_track_pass("completed tracking pass", request_cycle, 1, 1024);
+    landing = start_from(first, 1024, ready_cycle / 2 + 4);
+    check(landing == first + 1024, "tracking landing due at the next boundary");
+    write_at(ready_cycle + 6, COMMIT, NEW_N, error);
+    commit_cycle = ready_cycle + 6;
+    check(!error, "commit over a completed tracking pass");
+    check(2 * (landing - 4) > commit_cycle, "commit decides before the landing");
+    check_staging("commit over a completed tracking pass", commit_cycle, 1, 1024);
+    boundary = start_from(first, 1024, (commit_cycle + 1 + TONES + PIPE_TAIL) / 2 + 4);
+    void'(expect_boundaries(first, 1024, boundary));
+    expect_mark(boundary, 1, 1, 0, 1, 1, 1024);
+    wait_index(boundary + 1);
+    check_marks("commit over a completed tracking pass");
+    check_value("tracking landings cut by the commit", track_landed_at.size(), 0);
+    check_lanes("commit over a completed tracking pass", 1, 1024);
+    landed_at.delete();
+    cancel_at.delete();
+    stage_cancel_at.delete();
+    first = boundary;
+
+    // A request in the cycle of a commit starts no pass
+    request_cycle = cyc + 10;
+    fork
+      track_request_at(request_cycle);
+      write_at(request_cycle, COMMIT, NEW_N, error);
+    join
+    check(!error, "commit in the cycle of a request");
+    check_value("cancel with the request", cancel_at[0], request_cycle);
+    check_value("staging cancel with no tracking pass", stage_cancel_at.size(), 0);
+    check_staging("commit in the cycle of a request", request_cycle, 1, 1024);
+    check_value("offsets asked with no tracking pass", pass_reads, 0);
+    landing = start_from(first, 1024, (request_cycle + 1 + TONES + PIPE_TAIL) / 2 + 4);
+    void'(expect_boundaries(first, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 1, 1, 1024);
+    wait_index(landing + 1);
+    check_marks("commit in the cycle of a request");
+    landed_at.delete();
+    cancel_at.delete();
+    first = landing;
+
+    // The return to OFF cancels a tracking pass and is a change with its own pass
+    draw_offsets(8);
+    request_cycle = cyc + 10;
+    track_request_at(request_cycle);
+    write_at(request_cycle + 12, TRACK_MODE, 0, error);
+    commit_cycle = request_cycle + 12;
+    check(!error, "return to OFF");
+    check_value("cancel of the return", cancel_at[0], commit_cycle);
+    check_value("staging cancel of the return", stage_cancel_at[0], commit_cycle);
+    check(time_req.change_off && !time_req.change_track && track_ctl.hold, "return to the sequencer");
+    check(track_ctl.mode == TRACK_OFF, "mode OFF to the loop");
+    read_expect(TRACK_MODE, 0);
+    read(STATUS, rdata);
+    check_value("STATUS of the return", longint'(rdata & 32'h398), longint'(STATUS_PENDING | STATUS_STAGING));
+    read_expect(TRACK_STATUS, LOOP_ON | RETURN_PENDING);
+    expect_reject(1'b1, COMMIT, SWAP, 4'hF, E_COMMIT);
+    expect_reject(1'b1, TRACK_MODE, RUN, 4'hF, E_COMMIT);
+    expect_reject(1'b1, TRACK_MODE, HOLD, 4'hF, E_COMMIT);
+    expect_reject(1'b1, TRACK_MODE, 0, 4'hF, E_COMMIT);
+    expect_reject(1'b1, TRACK_MODE, 3, 4'hF, E_VALUE);
+    expect_reject(1'b1, SWEEP_CONTROL, GO, 4'hF, E_SWEEP);
+    check_staging("return to OFF", commit_cycle, 1, 1024);
+    landing = start_from(first, 1024, (commit_cycle + 1 + TONES + PIPE_TAIL) / 2 + 4);
+    void'(expect_boundaries(first, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 1, 1, 1024);
+    wait_index(landing + 1);
+    check_marks("return to OFF");
+    check(!tag_seen.track && tag_seen.clear, "tags at the return to OFF");
+    read_expect(TRACK_STATUS, 0);
+    read(STATUS, rdata);
+    check(!rdata[3] && !rdata[9], "STATUS after the return");
+    check(!time_req.change_off && !time_req.track_on_next && !track_ctl.hold, "loop off");
+    check_lanes("return to OFF", 1, 1024);
+    write_ok(TRACK_MODE, 0);
+    read(STATUS, rdata);
+    check(!rdata[9], "OFF with the loop off holds nothing");
+    landed_at.delete();
+    cancel_at.delete();
+    stage_cancel_at.delete();
+    first = landing;
+
+    // A sweep and the mode keep each other out
+    write_ok(SWEEP_K, 1);
+    write_ok(SWEEP_COUNT, 2);
+    write_ok(SWEEP_STEP, 5);
+    write_ok(SWEEP_CONTROL, GO);
+    expect_reject(1'b1, TRACK_MODE, RUN, 4'hF, E_SWEEP);
+    expect_reject(1'b1, TRACK_MODE, HOLD, 4'hF, E_SWEEP);
+    expect_reject(1'b1, TRACK_MODE, 3, 4'hF, E_VALUE);
+    write_ok(TRACK_MODE, 0);
+    read(STATUS, rdata);
+    check(!rdata[9], "OFF during a sweep holds nothing");
+    write_ok(SWEEP_CONTROL, STOP);
+
+    // Idle: the setting applies at once, and OFF before the first window undoes it
+    apb(1'b1, CONTROL, STOP, 4'hF, rdata, error, done_cycle);
+    boundary = start_from(first, 1024, done_cycle / 2 + 4);
+    wait_index(boundary + DELAY_RESET + 4);
+    write_ok(TRACK_MODE, RUN);
+    read(STATUS, rdata);
+    check(!rdata[9] && !rdata[3], "RUN while idle applies at once");
+    check(time_req.track_on_next, "loop setting while idle");
+    write_ok(TRACK_MODE, 0);
+    read(STATUS, rdata);
+    check(!rdata[9] && !rdata[3], "OFF before the loop ran applies at once");
+    check(!time_req.track_on_next, "loop setting undone while idle");
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    first = done_cycle / 2 + 4;
+    wait_index(first + 1);
+    check(!tag_seen.track, "loop off at the start");
+    read_expect(TRACK_STATUS, 0);
+
+    // Idle with the loop on: OFF is the return, landing at the next start from idle
+    apb(1'b1, CONTROL, STOP, 4'hF, rdata, error, done_cycle);
+    boundary = start_from(first, 1024, done_cycle / 2 + 4);
+    wait_index(boundary + DELAY_RESET + 4);
+    write_ok(TRACK_MODE, HOLD);
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    first = done_cycle / 2 + 4;
+    wait_index(first + 1);
+    check(tag_seen.track, "loop on at a start from idle");
+    read_expect(TRACK_STATUS, LOOP_ON);
+    apb(1'b1, CONTROL, STOP, 4'hF, rdata, error, done_cycle);
+    boundary = start_from(first, 1024, done_cycle / 2 + 4);
+    wait_index(boundary + DELAY_RESET + 4);
+    writes.delete();
+    ready_rise.delete();
+    apb(1'b1, TRACK_MODE, 0, 4'hF, rdata, error, done_cycle);
+    check(!error, "return to OFF while idle");
+    read(STATUS, rdata);
+    check(rdata[3] && !rdata[9], "return pending while idle");
+    check_staging("return to OFF while idle", done_cycle, 1, 1024);
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    first = done_cycle / 2 + 4;
+    wait_index(first + 1);
+    check(!tag_seen.track && tag_seen.clear, "return lands at the start from idle");
+    read_expect(TRACK_STATUS, 0);
+    read(STATUS, rdata);
+    check(!rdata[3], "return landed");
+    seen.delete();
+    want.delete();
+    landed_at.delete();
+    read_expect(ERROR, 0);
+  endtask
+
   initial begin
     name = (TONES > 64) ? "product" : "small";
     done = 1'b0;
@@ -1866,6 +2565,8 @@ module tb_regs_env
     test_sweep();
     test_sweep_stops();
     test_pps_page();
+    test_track_page();
+    test_track_loop();
 
     $display("tb_regs %s: done", name);
     done = 1'b1;
