@@ -56,7 +56,19 @@
 #define TBX_PPS_OUTSIDE 0x1B0u
 #define TBX_PPS_MISSES 0x1B4u
 #define TBX_PPS_REACQUIRES 0x1B8u
+#define TBX_TRACK_MODE 0x200u
+#define TBX_TRACK_STATUS 0x204u
+#define TBX_TRACK_SCALE 0x208u
+#define TBX_TRACK_GAIN 0x20Cu
+#define TBX_TRACK_BOUND 0x210u
+#define TBX_TRACK_OUTLIER 0x214u
+#define TBX_TRACK_STEP 0x218u
+#define TBX_TRACK_LANDINGS 0x220u
+#define TBX_TRACK_OUTLIERS 0x224u
+#define TBX_TRACK_REACQUIRES 0x228u
+#define TBX_TRACK_BOUND_HITS 0x22Cu
 #define TBX_TABLE 0x8000u
+#define TBX_TRACK_TONE 0xC000u
 
 /* ID */
 #define TBX_ID_VALUE 0x54424D58u
@@ -197,6 +209,40 @@
 /* Channel samples from the load to the first window of a PPS start */
 #define TBX_PPS_START_LEAD 64u
 
+/* TRACK_MODE, reads the mode written last */
+#define TBX_TRACK_MODE_MASK 0x3u
+#define TBX_TRACK_OFF 0u
+#define TBX_TRACK_RUN 1u
+#define TBX_TRACK_HOLD 2u
+
+/* TRACK_STATUS */
+#define TBX_TRACK_STATUS_ON 0x1u
+#define TBX_TRACK_STATUS_IN_FLIGHT 0x2u
+#define TBX_TRACK_STATUS_RETURN_PENDING 0x4u
+#define TBX_TRACK_STATUS_PASS 0x8u
+
+/* Loop settings */
+#define TBX_TRACK_SCALE_MASK 0x0000001Fu
+#define TBX_TRACK_SCALE_RESET 0u
+#define TBX_TRACK_GAIN_MASK 0x0000000Fu
+#define TBX_TRACK_GAIN_RESET 2u
+#define TBX_TRACK_BOUND_MASK 0x000003FFu
+#define TBX_TRACK_BOUND_RESET 8u
+
+/* TRACK_OUTLIER, limit in 1/256 bin, run count 0 never re-acquires */
+#define TBX_TRACK_LIMIT_SHIFT 0
+#define TBX_TRACK_LIMIT_MASK 0x0000FFFFu
+#define TBX_TRACK_RUNS_SHIFT 16
+#define TBX_TRACK_RUNS_MASK 0x00FF0000u
+#define TBX_TRACK_OUTLIER_RESET 0x00080400u
+
+/* TRACK_STEP, maximum step in bins (1 to 255) and hysteresis in 1/256 bin */
+#define TBX_TRACK_MAX_STEP_SHIFT 0
+#define TBX_TRACK_MAX_STEP_MASK 0x000000FFu
+#define TBX_TRACK_HYSTERESIS_SHIFT 8
+#define TBX_TRACK_HYSTERESIS_MASK 0x0000FF00u
+#define TBX_TRACK_STEP_RESET 0x00002001u
+
 /* Tone table */
 #define TBX_TABLE_BANK_STRIDE 0x2000u
 #define TBX_TABLE_ENTRY_STRIDE 8u
@@ -216,6 +262,30 @@
 #define TBX_WORD1_AMP_MASK 0x07u
 #define TBX_WORD1_ENABLE 0x10u
 
+/* Per-tone tracking region, four words a tone; an access waits for the loop */
+#define TBX_TRACK_TONE_STRIDE 16u
+#define TBX_TRACK_ETA 0u
+#define TBX_TRACK_ENABLE 4u
+#define TBX_TRACK_OFFSET 8u
+#define TBX_TRACK_ESTIMATE 12u
+#define TBX_TRACK_TONE_ADDR(tone, word) \
+  (TBX_TRACK_TONE + (uint32_t)(tone) * TBX_TRACK_TONE_STRIDE + (uint32_t)(word))
+
+/* TRACK_ETA, 16-bit signed parts */
+#define TBX_TRACK_ETA_RE_SHIFT 0
+#define TBX_TRACK_ETA_RE_MASK 0x0000FFFFu
+#define TBX_TRACK_ETA_IM_SHIFT 16
+#define TBX_TRACK_ETA_IM_MASK 0xFFFF0000u
+
+/* TRACK_ENABLE */
+#define TBX_TRACK_ENABLE_LOOP 0x1u
+
+/* TRACK_OFFSET, read only, applied and decided offsets sign-extended to 16 bits */
+#define TBX_TRACK_APPLIED_SHIFT 0
+#define TBX_TRACK_APPLIED_MASK 0x0000FFFFu
+#define TBX_TRACK_DECIDED_SHIFT 16
+#define TBX_TRACK_DECIDED_MASK 0xFFFF0000u
+
 /* Pack a table entry */
 static inline uint32_t tbx_word0(uint16_t freq, uint16_t offset)
 {
@@ -225,6 +295,12 @@ static inline uint32_t tbx_word0(uint16_t freq, uint16_t offset)
 static inline uint32_t tbx_word1(unsigned amp, int enable)
 {
   return ((amp << TBX_WORD1_AMP_SHIFT) & TBX_WORD1_AMP_MASK) | (enable ? TBX_WORD1_ENABLE : 0u);
+}
+
+/* Pack a tone's calibration */
+static inline uint32_t tbx_track_eta(int16_t re, int16_t im)
+{
+  return ((uint32_t)(uint16_t)im << TBX_TRACK_ETA_IM_SHIFT) | (uint32_t)(uint16_t)re;
 }
 
 #endif /* TBX_REGS_H */

@@ -5,7 +5,9 @@ module tbx_regs_formal
 #(
     parameter int unsigned TONES = CFG_SMALL.tones,
     // Longest wait of a table access, behind the clear pass and then a staging pass of the same bank
-    parameter int unsigned WAIT_LIMIT = 2 * TONES - 1
+    parameter int unsigned WAIT_LIMIT = 2 * TONES - 1,
+    // Longest wait of a region access, which the loop bounds
+    parameter int unsigned REGION_LIMIT = 3 * TONES / 2 + 32
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -14,7 +16,8 @@ module tbx_regs_formal
     input fe_status_t fe_status,
     input events_t    events,
     input mon_events_t mon_events,
-    input pps_status_t pps_status
+    input pps_status_t pps_status,
+    input track_status_t track_status
 );
 
   localparam cfg_t CFG = '{
@@ -24,7 +27,8 @@ module tbx_regs_formal
       desc_depth: CFG_SMALL.desc_depth
   };
   localparam int unsigned COUNTERS = 7;
-  localparam int unsigned WAIT_BITS = $clog2(WAIT_LIMIT + 2);
+  localparam int unsigned WAIT_BITS = $clog2(((WAIT_LIMIT > REGION_LIMIT) ? WAIT_LIMIT
+                                                                       : REGION_LIMIT) + 2);
 
   apb_rsp_t                    apb_rsp;
   time_req_t                   time_req;
@@ -34,6 +38,10 @@ module tbx_regs_formal
   fe_cfg_t                     fe_cfg;
   mon_cfg_t                    mon_cfg;
   pps_cfg_t                    pps_cfg;
+  track_ctl_t                  track_ctl;
+  track_ctl_t                  last_ctl;
+  logic                        last_region_wait;
+  logic                        region_space;
   logic                        started = 1'b0;
   logic                        access;
   logic                        table_space;
@@ -61,11 +69,14 @@ module tbx_regs_formal
       .mon_cfg   (mon_cfg),
       .mon_events(mon_events),
       .pps_cfg   (pps_cfg),
-      .pps_status(pps_status)
+      .pps_status(pps_status),
+      .track_ctl   (track_ctl),
+      .track_status(track_status)
   );
 
   assign access = apb_req.psel && apb_req.penable;
   assign table_space = apb_req.paddr[15:14] == 2'b10;
+  assign region_space = apb_req.paddr[15:14] == 2'b11;
   assign rejected_write = apb_rsp.pready && apb_rsp.pslverr && apb_req.pwrite;
 
   // Reset once at the start
@@ -80,7 +91,35 @@ module tbx_regs_formal
   always_comb assume (time_rsp.state != seq_state_e'(2'd3));
 
   // Land only a change that is ready, as the sequencer does
-  always_comb assume (!time_rsp.landed || time_req.change_ready);
+  // A tracking landing comes alone and is the only landing of a tracking change.
+  always_comb begin
+    assume (!time_rsp.landed || (time_req.change_ready && !time_req.change_track));
+    assume (!time_rsp.track_landed || (time_req.change_ready && time_req.change_track));
+  end
+
+  // Answer the region as the loop does, at most REGION_LIMIT cycles into the access
+  // The loop asks for a pass only once it has drained a window, which ends long after the clear
+  // pass, so no request comes during that pass.
+  always_comb begin
+    assume (!track_status.request || !dut.change_rsp.clear_busy);
+    assume (!track_status.region_done || track_ctl.region_access);
+    assume (track_status.outliers <= 2'd2 && track_status.reacquires <= 2'd2
+        && track_status.bound_hits <= 2'd2);
+`ifdef CHECK_WAIT
+    assume (!track_ctl.region_access || waited < WAIT_BITS'(REGION_LIMIT)
+        || track_status.region_done);
+`endif
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_region_wait <= 1'b0;
+    end else begin
+      last_region_wait <= track_ctl.region_access && !track_status.region_done;
+    end
+  end
+
+  always_ff @(posedge clk) last_ctl <= track_ctl;
 
   // Follow the APB4 phases
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,6 +172,9 @@ module tbx_regs_formal
     fe_cfg_t                  fe_cfg;
     logic [31:0]              word0;
     logic [31:0]              count_high;
+    track_mode_e              track_mode;
+    track_cfg_t               track_cfg;
+    logic                     track_written;
   } state_t;
 
   state_t                  now;
@@ -154,14 +196,17 @@ module tbx_regs_formal
           headroom: dut.change_rsp.headroom_written,
           fe_cfg: dut.change_rsp.fe_written,
           word0: dut.word0,
-          count_high: dut.u_main.count_high
+          count_high: dut.u_main.count_high,
+          track_mode: dut.track_mode,
+          track_cfg: dut.track_cfg,
+          track_written: dut.change_rsp.track_written
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_state <= 1'b0;
     end else begin
-      check_state <= rejected_write && !time_rsp.landed;
+      check_state <= rejected_write && !time_rsp.landed && !track_status.request;
     end
   end
 
@@ -185,16 +230,34 @@ module tbx_regs_formal
     p_no_response_unasked : assert (!apb_rsp.pready || access);
     p_error_with_ready : assert (!apb_rsp.pslverr || apb_rsp.pready);
     if (rst_n) begin
-      p_register_no_wait : assert (!access || table_space || apb_rsp.pready);
+      p_register_no_wait : assert (!access || table_space || region_space || apb_rsp.pready);
 `ifdef CHECK_WAIT
-      p_table_wait_bound : assert (waited <= WAIT_BITS'(WAIT_LIMIT));
+      p_table_wait_bound : assert (!table_space || waited <= WAIT_BITS'(WAIT_LIMIT));
+      p_region_wait_bound : assert (!region_space || waited <= WAIT_BITS'(REGION_LIMIT));
 `elsif CHECK_REJECTED
       p_rejected_keeps_state : assert (!check_state || now == previous);
       p_rejected_keeps_counters : assert (!check_state || counter_kept == '1);
 `else
-      p_rejected_no_command : assert (!rejected_write || !(time_req.start || time_req.stop));
+      p_rejected_no_command : assert (!rejected_write || !(time_req.start || time_req.stop
+          || track_ctl.cancel || time_req.change_cancel));
       p_rejected_no_table_write : assert (!rejected_write || !(dut.host_en && dut.host_we));
       p_start_when_allowed : assert (!time_req.start || time_rsp.start_allowed);
+      p_region_done_completes : assert (!track_status.region_done || apb_rsp.pready);
+      p_region_waits_for_done : assert (!track_ctl.region_access || apb_rsp.pready
+          == track_status.region_done);
+      p_region_held : assert (!last_region_wait || (track_ctl.region_access
+          && track_ctl.region_write == last_ctl.region_write
+          && track_ctl.region_tone == last_ctl.region_tone
+          && track_ctl.region_word == last_ctl.region_word
+          && track_ctl.region_wdata == last_ctl.region_wdata));
+      p_region_in_range : assert (!track_ctl.region_access || (track_ctl.region_tone < TONES
+          && (!track_ctl.region_write || track_ctl.region_word < 2'd2)));
+      p_rejected_no_region : assert (!(apb_rsp.pready && apb_rsp.pslverr)
+          || !track_ctl.region_access);
+      p_no_track_over_host : assert (!(dut.u_change.table_req.stage_start
+          && dut.u_change.table_req.stage_track) || !dut.u_change.pending);
+      p_cancel_with_tracking : assert (!dut.u_change.table_req.stage_cancel
+          || dut.u_change.sweep_rsp.cancel || dut.u_change.track_pending);
       p_access_phase : assert (dut.access == access);
       p_request_captured : assert (!access || (dut.address == apb_req.paddr
           && dut.write == apb_req.pwrite && (!dut.write || (dut.wdata == apb_req.pwdata

@@ -15,6 +15,8 @@ module tbx_regs_sva
     input logic                           stop,
     input time_rsp_t                      time_rsp,
     input logic                           host_write,
+    input logic                           region_request,
+    input logic                           track_request,
     input logic [STATE_BITS-1:0]          state,
     input logic [COUNTERS-1:0][31:0]      counter,
     input logic [COUNTERS-1:0]            event_bits
@@ -23,13 +25,18 @@ module tbx_regs_sva
   // Longest wait of a table access, behind the clear pass and then a staging pass of the same bank
   localparam int unsigned WAIT_LIMIT = 2 * TONES - 1;
 
+  // Longest wait of a region access, behind a drain and a tracking pass of the loop
+  localparam int unsigned REGION_LIMIT = 3 * TONES / 2 + 32;
+
   logic                      access;
   logic                      table_space;
+  logic                      region_space;
   logic                      rejected_write;
   logic [COUNTERS-1:0][31:0] counted;
 
   assign access = apb_req.psel && apb_req.penable;
   assign table_space = apb_req.paddr[15:14] == 2'b10;
+  assign region_space = apb_req.paddr[15:14] == 2'b11;
   assign rejected_write = apb_rsp.pready && apb_rsp.pslverr && apb_req.pwrite;
 
   // Counters as the events alone leave them
@@ -49,12 +56,24 @@ module tbx_regs_sva
   else $error("pslverr without pready");
 
   a_register_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !table_space |-> apb_rsp.pready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !table_space && !region_space |-> apb_rsp.pready)
   else $error("register access at 0x%04h waited", apb_req.paddr);
 
   a_table_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> ##[0:WAIT_LIMIT] apb_rsp.pready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && table_space |-> ##[0:WAIT_LIMIT] apb_rsp.pready)
   else $error("table access at 0x%04h waited over %0d cycles", apb_req.paddr, WAIT_LIMIT);
+
+  a_region_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && region_space |-> ##[0:REGION_LIMIT] apb_rsp.pready)
+  else $error("region access at 0x%04h waited over %0d cycles", apb_req.paddr, REGION_LIMIT);
+
+  a_rejected_no_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_rsp.pready && apb_rsp.pslverr |-> !region_request)
+  else $error("rejected access reached the loop");
 
   a_rejected_no_command :
   assert property (@(posedge clk) disable iff (!rst_n) rejected_write |-> !start && !stop)
@@ -66,7 +85,7 @@ module tbx_regs_sva
 
   a_rejected_keeps_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rejected_write && !time_rsp.landed |=> state == $past(state))
+      rejected_write && !time_rsp.landed && !track_request |=> state == $past(state))
   else $error("rejected write changed a register");
 
   a_rejected_keeps_counters :
@@ -83,7 +102,8 @@ endmodule
 bind tbx_regs tbx_regs_sva #(
     .TONES     (CFG.tones),
     .COUNTERS  (7),
-    .STATE_BITS(2 * WINDOW_BITS + 5 + DELAY_BITS + HEADROOM_BITS + $bits(fe_cfg_t) + 64)
+    .STATE_BITS(2 * WINDOW_BITS + 5 + DELAY_BITS + HEADROOM_BITS + $bits(fe_cfg_t) + 64
+                + $bits(track_mode_e) + $bits(track_cfg_t) + 1)
 ) u_formal_sva (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -93,9 +113,12 @@ bind tbx_regs tbx_regs_sva #(
     .stop      (time_req.stop),
     .time_rsp  (time_rsp),
     .host_write(host_en && host_we),
+    .region_request(track_ctl.region_access),
+    .track_request(track_status.request),
     .state     ({u_main.n_next, u_change.n_pending, u_change.pending, u_change.pending_swap,
                  u_change.pending_new_n, u_change.active_bank, u_change.stage_bank, u_main.delay,
-                 change_rsp.headroom_written, change_rsp.fe_written, word0, u_main.count_high}),
+                 change_rsp.headroom_written, change_rsp.fe_written, word0, u_main.count_high,
+                 track_mode, track_cfg, change_rsp.track_written}),
     .counter   ({u_main.u_counters.counter[6], u_main.u_counters.counter[5],
                  u_main.u_counters.counter[4], u_main.u_counters.counter[3],
                  u_main.u_counters.counter[2], u_main.u_counters.counter[1],
