@@ -43,7 +43,16 @@ Results
      - ``pready`` only in an access phase, ``pslverr`` only with ``pready``
      - unbounded (PDR)
    * - ``register_no_wait``
-     - every access outside the tone table completes in its first access cycle
+     - every access outside the tone table and the per-tone region completes in its first access cycle
+     - unbounded (PDR)
+   * - ``region_done_completes``, ``region_waits_for_done``, ``region_held``, ``region_in_range``, ``rejected_no_region``
+     - a region access completes exactly in the cycle of ``region_done``, its request to the loop stays unchanged until then, names a tone below T and no write of word 2 or 3, and a rejected access never reaches the loop
+     - unbounded (PDR)
+   * - ``region_wait_bound``
+     - a region access waits at most 3T/2 + 32 cycles when the loop answers within that bound, so the register file adds no wait of its own
+     - unbounded (PDR), 16 tones
+   * - ``no_track_over_host``, ``cancel_with_tracking``
+     - no tracking pass starts while a host change or the return to OFF is pending, and the register file abandons a staging pass only for a sweep stop or a tracking change
      - unbounded (PDR)
    * - ``access_phase``, ``request_captured``
      - the access phase that the register file follows in its bus flops is the access phase of the bus, and in it the captured address, direction, write data and strobes equal those on the bus
@@ -52,16 +61,18 @@ Results
      - a tone-table access waits at most 2T - 1 cycles (31 at 16 tones), behind the clear pass and then a staging pass of the same bank
      - unbounded (PDR), 16 tones
    * - ``rejected_no_command``, ``rejected_no_table_write``
-     - a write answered with ``pslverr`` issues no start or stop and writes no table entry
+     - a write answered with ``pslverr`` issues no start, stop or cancel and writes no table entry
      - unbounded (PDR)
    * - ``rejected_keeps_state``, ``rejected_keeps_counters``
-     - after such a write every register holds its value and every counter only counts its own event, except in a cycle with a landing
+     - after such a write every register, the tracking page included, holds its value and every counter only counts its own event, except in a cycle with a landing or a tracking request
      - unbounded (k-induction, depth 4)
    * - ``start_when_allowed``
      - a start reaches the sequencer only while it reports ``start_allowed``
      - unbounded (PDR)
 
 The wait bound is proved on a 16-tone register file, and the other register-file proofs run at 64 tones. At 64 tones the PDR proof of the bound needs a frame for nearly every cycle of the wait and took from 136 s to more than 300 s, against a limit of 240 s. The 16-tone build keeps every access path of the table: the same address decode of bank, tone and word, both banks, the clear pass, the staging pass with its full pipeline of 40 cycles, and the sweep that starts and cancels passes. Only the table depth and the tone counter are smaller. The task also cuts the read data of the counter bank and the responses of the two unit pages and the held settings, which no table access waits for. A cut signal is free in the proof, so the cut can only add behaviour and cannot hide a failure.
+
+The loop and the sequencer are free in these proofs, with four assumptions taken from their rules: a tracking landing comes only for a tracking change whose pass has completed and a host landing only for a host change, ``region_done`` comes only while a region request is held, no tracking pass is asked for during the clear pass (the loop asks only after it has drained a window, and the first window ends long after that pass), and the wait proof has the loop answer the region within 3T/2 + 32 cycles. A tracking request that arrived during the clear pass would start a pass as a commit there does, but without the APB transfer that a commit needs before the waiting access, so it could lengthen a table wait by two cycles.
 
 The bound is tight. Task ``wait_tight`` runs the same proof with a limit of 2T - 2 (30 cycles) and is expected to fail. It finds the access that waits behind the clear pass and a staging pass started by a commit during that pass, at step 35, and then reports ``DONE (FAIL, rc=0)``. You run it with ``sby -f dv/formal/tbx_regs.sby wait_tight``. It is left out of ``make formal`` and of the default tasks of the file. At 64 and 1,024 tones the bound is checked in simulation by ``a_table_wait_bound``.
 

@@ -575,7 +575,7 @@ Tracking requests that are rejected
 
    * - Request
      - Error bit
-   * - ``TRACK_MODE`` written with 3, or ``TRACK_STEP`` written with a maximum step of 0
+   * - ``TRACK_MODE`` written with mode 3, or ``TRACK_STEP`` written with a maximum step of 0
      - ``VALUE_REJECTED``
    * - ``TRACK_MODE`` written with RUN or HOLD while a sweep runs, or ``SWEEP_CONTROL.GO`` while ``TRACK_MODE`` is not OFF or the loop is on
      - ``SWEEP_REJECTED``
