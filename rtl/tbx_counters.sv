@@ -35,19 +35,38 @@ module tbx_counters #(
   assign value = counter_value;
 
   // Count events
-  // A clearing write leaves the count at the events of its own cycle.
+  // A clearing write leaves the count at the events of its own cycle. Every sum is formed from
+  // the counter alone and the events only select one, so an event arriving late in the cycle
+  // does not ripple through an adder.
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    logic [WIDTH:0] sum;
+    if (EVENT_BITS == 1) begin : g_single
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          counter[index] <= '0;
+        end else if (clear && counter_index == INDEX_BITS'(index)) begin
+          counter[index] <= WIDTH'(event_bits[index]);
+        end else if (event_bits[index] != '0 && counter[index] != '1) begin
+          counter[index] <= counter[index] + 1'b1;
+        end
+      end
+    end else begin : g_multiple
+      localparam int unsigned STEPS = 1 << EVENT_BITS;
+      logic [WIDTH-1:0] stepped [STEPS];
 
-    assign sum = {1'b0, counter[index]} + (WIDTH + 1)'(event_bits[index]);
+      for (genvar step = 0; step < STEPS; step++) begin : g_step
+        logic [WIDTH:0] sum;
+        assign sum = {1'b0, counter[index]} + (WIDTH + 1)'(step);
+        assign stepped[step] = sum[WIDTH] ? '1 : sum[WIDTH-1:0];
+      end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        counter[index] <= '0;
-      end else if (clear && counter_index == INDEX_BITS'(index)) begin
-        counter[index] <= WIDTH'(event_bits[index]);
-      end else if (event_bits[index] != '0) begin
-        counter[index] <= sum[WIDTH] ? '1 : sum[WIDTH-1:0];
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          counter[index] <= '0;
+        end else if (clear && counter_index == INDEX_BITS'(index)) begin
+          counter[index] <= WIDTH'(event_bits[index]);
+        end else begin
+          counter[index] <= stepped[event_bits[index]];
+        end
       end
     end
   end
