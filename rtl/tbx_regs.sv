@@ -111,6 +111,8 @@ module tbx_regs
     logic                   landed;
     logic [WINDOW_BITS-1:0] n;
     logic [WINDOW_BITS-1:0] offset;
+    logic                   stage_track;
+    logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
   } table_req_t;
 
   typedef struct packed {
@@ -122,6 +124,8 @@ module tbx_regs
     logic                  stage_busy;
     logic                  stage_ready;
     stage_wr_t             stage_wr;
+    logic                  pass_read;
+    logic [TONE_INDEX_BITS-1:0] pass_tone;
   } table_rsp_t;
 
   // APB request fields
@@ -647,6 +651,8 @@ module tbx_regs
   assign table_req.landed       = time_rsp.landed;
   assign table_req.n            = n_pending;
   assign table_req.offset       = sweep_owned ? sweep_rsp.offset : '0;
+  assign table_req.stage_track  = 1'b0;
+  assign table_req.pass_offset  = '0;
 
   tbx_table #(
       .CFG  (CFG),
@@ -719,6 +725,10 @@ module tbx_regs
   assign time_req.sweep_pending = sweep_owned ? sweep_rsp.index : '0;
   assign time_req.settings_ready = settings_ready;
   assign time_req.delay        = delay;
+  assign time_req.change_track = 1'b0;
+  assign time_req.change_off   = 1'b0;
+  assign time_req.change_cancel = 1'b0;
+  assign time_req.track_on_next = 1'b0;
 
   assign stage_wr              = table_rsp.stage_wr;
   assign tone_cfg.n_pending    = n_pending;
