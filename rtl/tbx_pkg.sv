@@ -154,7 +154,9 @@ package tbx_pkg;
   } tick_t;
 
   // Generator control for the index of the current channel sample
+  // track_land marks a tracking landing, which keeps N however the pending N is set
   typedef struct packed {
+    logic track_land;
     logic run;
     logic win_start;
     logic land;
