@@ -41,6 +41,7 @@ module tbx_tone
     logic run;
     logic win_start;
     logic land;
+    logic track_land;
     logic abort_win;
     logic start;
     logic finish;
@@ -64,6 +65,7 @@ module tbx_tone
           run: gen_ctl.run,
           win_start: gen_ctl.win_start,
           land: gen_ctl.land,
+          track_land: gen_ctl.track_land,
           abort_win: gen_ctl.marker.abort_win,
           start: gen_ctl.marker.start,
           finish: gen_ctl.marker.finish
@@ -73,13 +75,17 @@ module tbx_tone
   end
 
   // Take the new N at a landing
+  // A tracking landing keeps N, because a commit that cancels it may already have set the
+  // pending N while the landing is still on its way.
   always_ff @(posedge clk) begin
     n_pending_q <= tone_cfg.n_pending;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) n_active <= WINDOW_BITS'(N_RESET);
-    else if (ctl_pipe[0].first && ctl_pipe[0].land) n_active <= n_pending_q;
+    else if (ctl_pipe[0].first && ctl_pipe[0].land && !ctl_pipe[0].track_land) begin
+      n_active <= n_pending_q;
+    end
   end
 
   // Register the staging bus
