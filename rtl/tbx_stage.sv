@@ -35,10 +35,12 @@ module tbx_stage
     logic [AMP_BITS-1:0]        amp;
     logic                       enable;
     logic [WINDOW_BITS-1:0]     rest;
+    logic [WINDOW_BITS-1:0]     shift;
     logic [PHASE_BITS-1:0]      quotient;
   } item_t;
 
   logic                  busy;
+  logic                  tracking;
   logic  [STEP_BITS-1:0] step;
   logic                  reading;
   logic                  advance;
@@ -49,7 +51,10 @@ module tbx_stage
   logic  [     STAGES:0] valid;
   item_t                 item       [STAGES+1];
   logic                  out_valid;
+  // The offset has been added before the last stage, so its field is left unread there.
+  /* verilator lint_off UNUSEDSIGNAL */
   item_t                 out;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Step through the pass
   // The step holds while the clear pass owns the RAMs, so tone k is read in cycle t_s + k.
@@ -57,19 +62,22 @@ module tbx_stage
   assign reading   = advance && (step <= LAST_READ);
   assign read_tone = step[TONE_BITS-1:0];
 
+  // A start during a tracking pass abandons that pass and begins the new one at once, so a commit
+  // can cancel the tracking pass in the cycle in which its own pass starts.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy  <= 1'b0;
       step  <= '0;
       ready <= 1'b0;
-    end else if (req.cancel) begin
+    end else if (req.cancel && !req.start) begin
       busy  <= 1'b0;
       step  <= '0;
       ready <= 1'b0;
     end else begin
       if (req.start) begin
-        busy <= 1'b1;
-        step <= '0;
+        busy  <= 1'b1;
+        step  <= '0;
+        ready <= 1'b0;
       end else if (advance) begin
         step <= step + 1'b1;
         if (step == LAST_STEP) begin
@@ -83,6 +91,15 @@ module tbx_stage
     end
   end
 
+  // Note whether the pass asks the loop for offsets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking <= 1'b0;
+    end else if (req.start) begin
+      tracking <= req.track;
+    end
+  end
+
   // Track the tone whose entry arrives from the RAM
   // A cancelled pass drops the tones still in flight, so none of them reaches the lanes.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,7 +107,7 @@ module tbx_stage
       read_valid <= 1'b0;
       valid      <= '0;
       out_valid  <= 1'b0;
-    end else if (req.cancel) begin
+    end else if (req.cancel || req.start) begin
       read_valid <= 1'b0;
       valid      <= '0;
       out_valid  <= 1'b0;
@@ -112,10 +129,26 @@ module tbx_stage
     item[0].offset   <= req.rdata[ENTRY_OFFSET_LSB+:PHASE_BITS];
     item[0].amp      <= req.rdata[ENTRY_AMP_LSB+:AMP_BITS];
     item[0].enable   <= req.rdata[ENTRY_ENABLE];
+    item[0].shift    <= '0;
     item[0].quotient <= '0;
   end
 
-  // Reduce w modulo N, add the sweep offset, then split w' x 2^16 by N
+  // Take the tone's offset modulo N
+  // The loop answers two cycles after the read, as the entry enters the first stage. A negative
+  // offset is at least -N, so adding N once reduces it.
+  logic [WINDOW_BITS-1:0] pass_shift;
+
+  always_comb begin
+    if (!tracking) begin
+      pass_shift = req.offset;
+    end else if (req.pass_offset < 0) begin
+      pass_shift = req.n + WINDOW_BITS'(req.pass_offset);
+    end else begin
+      pass_shift = WINDOW_BITS'(req.pass_offset);
+    end
+  end
+
+  // Reduce w modulo N, add the sweep or tracking offset, then split w' x 2^16 by N
   // Each stage subtracts once. The first stages take N x 2^j off w for j = 5 down to 0, which
   // leaves w mod N because the quotient is below 64. The offset is already below N, so one
   // more subtraction reduces the sum. The rest form one quotient bit each.
@@ -124,7 +157,7 @@ module tbx_stage
       logic [  WINDOW_BITS:0] sum;
       logic [WINDOW_BITS+1:0] difference;
 
-      assign sum        = {1'b0, item[stage].rest} + {1'b0, req.offset};
+      assign sum        = {1'b0, item[stage].rest} + {1'b0, item[stage].shift};
       assign difference = {1'b0, sum} - {2'b00, req.n};
 
       always_ff @(posedge clk) begin
@@ -147,6 +180,9 @@ module tbx_stage
         item[stage+1] <= item[stage];
         if (!difference[REDUCE_BITS]) begin
           item[stage+1].rest <= difference[WINDOW_BITS-1:0];
+        end
+        if (stage == 0) begin
+          item[stage+1].shift <= pass_shift;
         end
       end
     end else begin : g_split
@@ -177,6 +213,8 @@ module tbx_stage
 
   assign rsp.read            = reading;
   assign rsp.addr            = read_tone;
+  assign rsp.pass_read       = reading && tracking;
+  assign rsp.pass_tone       = TONE_INDEX_BITS'(read_tone);
   assign rsp.busy            = busy;
   assign rsp.ready           = ready;
   assign rsp.stage_wr.valid  = out_valid;
@@ -194,12 +232,33 @@ module tbx_stage
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (checks_off)
-      req.start |-> !busy && (!ready || req.landed || req.cancel))
+      req.start |-> tracking || (!busy && (!ready || req.landed || req.cancel)))
   else $error("tbx_stage: pass started while busy");
 
   a_abort_alone :
-  assert property (@(posedge clk) disable iff (checks_off) !(req.start && req.cancel))
+  assert property (@(posedge clk) disable iff (checks_off)
+      (req.start && req.cancel) |-> tracking || !(busy || ready))
   else $error("tbx_stage: start and abort together");
+
+  a_start_flushes :
+  assert property (@(posedge clk) disable iff (checks_off)
+      req.start |=> !read_valid && (valid == '0) && !out_valid)
+  else $error("tbx_stage: a word of the previous pass survived a start");
+
+  a_track_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (busy && !req.start) |-> req.track == tracking)
+  else $error("tbx_stage: tracking request changed during the pass");
+
+  a_pass_offset_known :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (tracking && valid[0]) |-> !$isunknown(req.pass_offset))
+  else $error("tbx_stage: no offset two cycles after a tracking read");
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (checks_off)
+      valid[OFFSET_STAGE] |-> item[OFFSET_STAGE].shift < req.n)
+  else $error("tbx_stage: offset of a tone not below N");
 
   a_offset_range :
   assert property (@(posedge clk) disable iff (checks_off) busy |-> req.offset < req.n)
@@ -216,7 +275,8 @@ module tbx_stage
   else $error("tbx_stage: window length below the minimum");
 
   a_n_steady :
-  assert property (@(posedge clk) disable iff (checks_off) (busy && $past(busy)) |-> $stable(req.n))
+  assert property (@(posedge clk) disable iff (checks_off)
+      (busy && $past(busy) && !$past(req.start)) |-> $stable(req.n))
   else $error("tbx_stage: window length changed during the pass");
 
   a_split_range :

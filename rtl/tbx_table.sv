@@ -33,6 +33,8 @@ module tbx_table
     logic                   landed;
     logic [WINDOW_BITS-1:0] n;
     logic [WINDOW_BITS-1:0] offset;
+    logic                   track;
+    logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
     logic [ENTRY_BITS-1:0]  rdata;
   } stage_req_t;
 
@@ -42,6 +44,8 @@ module tbx_table
     logic                 busy;
     logic                 ready;
     stage_wr_t            stage_wr;
+    logic                 pass_read;
+    logic [TONE_INDEX_BITS-1:0] pass_tone;
   } stage_rsp_t;
 
   logic                          clear_busy;
@@ -145,6 +149,8 @@ module tbx_table
   assign stage_req.landed = req.landed;
   assign stage_req.n      = req.n;
   assign stage_req.offset = req.offset;
+  assign stage_req.track  = req.stage_track;
+  assign stage_req.pass_offset = req.pass_offset;
   assign stage_req.rdata  = ram_rdata[req.stage_bank];
 
   tbx_stage #(
@@ -167,6 +173,8 @@ module tbx_table
   assign rsp.stage_busy  = stage_rsp.busy;
   assign rsp.stage_ready = stage_rsp.ready;
   assign rsp.stage_wr    = stage_rsp.stage_wr;
+  assign rsp.pass_read   = stage_rsp.pass_read;
+  assign rsp.pass_tone   = stage_rsp.pass_tone;
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals
