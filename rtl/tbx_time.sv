@@ -55,6 +55,9 @@ module tbx_time
     logic                   run;
     logic                   win_start;
     logic                   land;
+    logic                   land_track;
+    logic                   land_off;
+    logic                   loop_on;
     logic                   settle;
     logic                   finish;
     logic                   abort_win;
@@ -81,6 +84,9 @@ module tbx_time
   logic                                settings_held;
   logic                                settings_seen;
   logic                                settings_rise;
+  logic                                cancel_held;
+  logic                                arm_track;
+  logic                                arm_off;
 
   // Plan state, one index ahead of the command lead
   logic                                plan_open;
@@ -104,6 +110,9 @@ module tbx_time
   logic                                plan_stop_now;
   logic                                plan_arm_now;
   logic                                plan_land;
+  logic                                plan_cut;
+  logic                                plan_land_host;
+  logic                                plan_loop_on;
   logic                                plan_settings_now;
   logic                                plan_settle;
   logic        [      WINDOW_BITS-1:0] plan_window;
@@ -146,6 +155,10 @@ module tbx_time
   logic                                settings_landed;
   logic                                win_start;
   logic        [       SWEEP_BITS-1:0] sweep_active;
+  logic                                present_clear;
+  logic                                track_on;
+  logic        [ TRACK_COUNT_BITS-1:0] track_count;
+  logic                                track_landed;
   desc_push_t                          push;
 
   // Advance the sample counter
@@ -219,6 +232,7 @@ module tbx_time
       ready_seen <= 1'b0;
       settings_held <= 1'b0;
       settings_seen <= 1'b0;
+      cancel_held <= 1'b0;
     end else begin
       start_held <= (start_held && !cs_first) || req.start;
       stop_held <= (stop_held && !cs_first) || (req.stop && state == SEQ_RUNNING);
@@ -226,6 +240,20 @@ module tbx_time
       ready_seen <= req.change_ready;
       settings_held <= (settings_held && !cs_first) || settings_rise;
       settings_seen <= req.settings_ready;
+      cancel_held <= (cancel_held && !cs_first) || req.change_cancel;
+    end
+  end
+
+  // Note the kind of the change whose staging pass has completed
+  // Only one change is in flight at a time, because a commit or the return to OFF cancels a
+  // tracking change and no tracking pass is asked for while a host change is pending.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_track <= 1'b0;
+      arm_off   <= 1'b0;
+    end else if (ready_rise) begin
+      arm_track <= req.change_track;
+      arm_off   <= req.change_off;
     end
   end
 
@@ -238,32 +266,43 @@ module tbx_time
       || pps_plan_now;
   assign plan_boundary = plan_open && (plan_left == '0);
   assign plan_stop_now = plan_stop || stop_held;
-  assign plan_arm_now = plan_arm || ready_held;
+  assign plan_cut = cancel_held && arm_track;
+  assign plan_arm_now = (plan_arm || ready_held) && !plan_cut;
   assign plan_land = plan_arm_now && (plan_start || (plan_boundary && !plan_stop_now));
+  assign plan_land_host = plan_land && !arm_track;
   assign plan_settings_now = plan_settings || settings_held;
   assign plan_settle = plan_settings_now && (plan_start || (plan_boundary && !plan_stop_now));
-  assign plan_window = (plan_land && req.change_new_n) ? req.n_pending : plan_n;
+  assign plan_window = (plan_land_host && req.change_new_n) ? req.n_pending : plan_n;
+
+  // Turn the loop on at a start from idle or a settings landing
+  assign plan_loop_on = req.track_on_next && (plan_settle || (plan_start && !plan_open));
 
   always_comb begin
     plan_next   = '0;
     plan_next.n = plan_window;
     if (plan_start) begin
-      plan_next.run       = 1'b1;
-      plan_next.win_start = 1'b1;
-      plan_next.land      = plan_land;
-      plan_next.settle    = plan_settle;
-      plan_next.finish    = plan_boundary;
-      plan_next.abort_win = plan_open && !plan_boundary;
-      plan_next.first     = 1'b1;
+      plan_next.run        = 1'b1;
+      plan_next.win_start  = 1'b1;
+      plan_next.land       = plan_land;
+      plan_next.land_track = plan_land && arm_track;
+      plan_next.land_off   = plan_land_host && arm_off;
+      plan_next.loop_on    = plan_loop_on;
+      plan_next.settle     = plan_settle;
+      plan_next.finish     = plan_boundary;
+      plan_next.abort_win  = plan_open && !plan_boundary;
+      plan_next.first      = 1'b1;
     end else if (plan_boundary && plan_stop_now) begin
       plan_next.finish = 1'b1;
     end else if (plan_boundary) begin
-      plan_next.run       = 1'b1;
-      plan_next.win_start = 1'b1;
-      plan_next.land      = plan_land;
-      plan_next.settle    = plan_settle;
-      plan_next.finish    = 1'b1;
-      plan_next.first     = plan_land || plan_settle;
+      plan_next.run        = 1'b1;
+      plan_next.win_start  = 1'b1;
+      plan_next.land       = plan_land;
+      plan_next.land_track = plan_land && arm_track;
+      plan_next.land_off   = plan_land_host && arm_off;
+      plan_next.loop_on    = plan_loop_on;
+      plan_next.settle     = plan_settle;
+      plan_next.finish     = 1'b1;
+      plan_next.first      = plan_land_host || plan_settle;
     end else begin
       plan_next.run = plan_open;
     end
@@ -284,11 +323,13 @@ module tbx_time
       plan_last     <= '0;
     end else if (load_go) begin
       // Drop every plan not yet presented, and keep what it would have landed for the PPS start
+      // A tracking change whose pass a commit has abandoned is not kept.
       plan_open <= 1'b0;
       plan_left <= '0;
       plan_stop <= (state_next == SEQ_STOPPING);
       plan_defer <= 1'b0;
-      plan_arm <= plan_arm || ready_held || plan.land || plan_mid.land || plan_last.land;
+      plan_arm <= (plan_arm || ready_held || plan.land || plan_mid.land || plan_last.land)
+          && !(arm_track && !req.change_ready);
       plan_settings <= plan_settings || settings_held || plan.settle || plan_mid.settle
           || plan_last.settle;
       stop_planned <= 1'b0;
@@ -341,18 +382,26 @@ module tbx_time
       settings_landed <= 1'b0;
       win_start       <= 1'b0;
       sweep_active    <= '0;
+      present_clear   <= 1'b0;
+      track_on        <= 1'b0;
+      track_count     <= '0;
+      track_landed    <= 1'b0;
     end else begin
       epoch_inc       <= epoch + 1'b1;
-      landed          <= cs_first && plan_mid.land && !loading;
+      landed          <= cs_first && plan_mid.land && !plan_mid.land_track && !loading;
       settings_landed <= cs_first && plan_mid.settle && !loading;
       win_start       <= cs_first && plan_mid.win_start && !loading;
+      track_landed    <= !cs_first && !present_idle && !load_go && plan_last.land_track;
       if (load_go) begin
         present       <= '0;
         present_first <= 1'b0;
+        present_clear <= 1'b0;
       end else if (!cs_first && present_idle) begin
         present       <= '0;
         present_first <= 1'b0;
+        present_clear <= 1'b0;
       end else if (!cs_first) begin
+        present.track_land       <= plan_last.land_track;
         present.run              <= plan_last.run;
         present.win_start        <= plan_last.win_start;
         present.land             <= plan_last.land;
@@ -361,13 +410,22 @@ module tbx_time
         present.marker.start     <= plan_last.win_start;
         present.marker.finish    <= plan_last.finish;
         present_first            <= plan_last.first;
-        if (plan_last.land) begin
+        present_clear            <= plan_last.land && !plan_last.land_track;
+        if (plan_last.land && !plan_last.land_track) begin
           sweep_active <= req.sweep_pending;
         end
         if (plan_last.win_start) begin
           n_active <= plan_last.n;
           if (plan_last.first) begin
             epoch <= epoch_inc;
+          end
+          if (plan_last.land_off) begin
+            track_on <= 1'b0;
+          end else if (plan_last.loop_on) begin
+            track_on <= 1'b1;
+          end
+          if (plan_last.land_track) begin
+            track_count <= track_count + 1'b1;
           end
         end
       end
@@ -388,6 +446,12 @@ module tbx_time
         push.desc.timestamp <= tick.count;
         push.desc.sweep     <= sweep_active;
         push.desc.first     <= present_first;
+        push.desc.tag       <= '{
+            track: track_on,
+            count: track_count,
+            land: present.track_land,
+            clear: present_clear
+        };
       end
     end
   end
@@ -464,6 +528,8 @@ module tbx_time
   assign rsp.epoch           = epoch;
   assign rsp.n_active        = n_active;
   assign rsp.count           = tick.count;
+  assign rsp.track_landed    = track_landed;
+  assign rsp.track_on        = track_on;
 
   // Qualify the pulses
   tbx_pps #(
@@ -709,6 +775,77 @@ module tbx_time
       epoch
   ) + 1'b1))
   else $error("tbx_time: epoch stepped by other than one");
+
+  // Tracking landings
+  a_track_land_no_epoch :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (cs_first && plan_boundary && !plan_start && !plan_stop_now && plan_land && arm_track)
+      |-> plan_next.first == plan_settle)
+  else $error("tbx_time: tracking landing set first-of-epoch");
+
+  a_track_land_keeps_epoch :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (track_landed && !present_first) |-> $stable(epoch) && $stable(n_active)
+      && $stable(sweep_active))
+  else $error("tbx_time: tracking landing changed the epoch, N or the sweep index");
+
+  a_track_land_not_host :
+  assert property (@(posedge clk) disable iff (checks_off)
+      gen_ctl.track_land |-> gen_ctl.land && !present_clear)
+  else $error("tbx_time: tracking landing marked as a host landing");
+
+  a_count_at_track_landing :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (track_count != $past(track_count)) || track_landed |->
+      track_landed && gen_ctl.track_land && track_count == $past(track_count) + 1'b1)
+  else $error("tbx_time: tracking-landing count stepped away from a tracking landing");
+
+  a_track_landed_pulse :
+  assert property (@(posedge clk) disable iff (checks_off) track_landed |-> tick.cs_first)
+  else $error("tbx_time: tracking landing outside the first cycle of its channel sample");
+
+  a_loop_off_at_return :
+  assert property (@(posedge clk) disable iff (checks_off)
+      $fell(track_on) |-> gen_ctl.win_start && gen_ctl.land && present_clear)
+  else $error("tbx_time: loop turned off away from the landing of the return to OFF");
+
+  a_loop_on_at_start :
+  assert property (@(posedge clk) disable iff (checks_off) $rose(track_on) |-> gen_ctl.win_start)
+  else $error("tbx_time: loop turned on away from a window start");
+
+  // No tracking landing at the decision index of a cancel or later
+  // A counter load moves the scale, so every start after it counts as later. The host landing of
+  // the commit or the return to OFF ends the watch, since no tracking change is asked for before.
+  logic                   cut_valid;
+  logic [TIME_BITS-4:0]   cut_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_valid <= 1'b0;
+      cut_index <= '0;
+    end else begin
+      if (req.change_cancel) begin
+        cut_valid <= 1'b1;
+      end else if (landed) begin
+        cut_valid <= 1'b0;
+      end
+      if (load_go) begin
+        cut_index <= '0;
+      end else if (req.change_cancel) begin
+        cut_index <= tick.count[TIME_BITS-1:3] + (TIME_BITS - 3)'(COMMAND_LEAD);
+      end
+    end
+  end
+
+  a_no_track_landing_after_cancel :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (track_landed && cut_valid) |-> tick.count[TIME_BITS-1:3] < cut_index)
+  else $error("tbx_time: tracking landing at or after the decision index of a cancel");
+
+  a_change_kind :
+  assert property (@(posedge clk) disable iff (checks_off)
+      req.change_ready |-> !(req.change_track && req.change_off))
+  else $error("tbx_time: change both a tracking change and the return to OFF");
 
   a_phase_from_count :
   assert property (@(posedge clk) disable iff (checks_off)
