@@ -9,4 +9,10 @@ rtl/tbx_cordic.sv
 rtl/tbx_tone_lane.sv
 rtl/tbx_refdelay.sv
 rtl/tbx_tone.sv
+rtl/tbx_stage.sv
+rtl/tbx_table.sv
+rtl/tbx_pps.sv
+rtl/tbx_time.sv
+dv/unit/tone/tb_tone_stage.sv
+dv/unit/tone/tb_tone_time.sv
 dv/unit/tone/tb_tone.sv

@@ -60,7 +60,8 @@ class Scenario:
         self.n_pending = N_RESET
         self.running = False
 
-    def add(self, count, win_start_at=(), land_at=(), marker_rate=0.08, clip_rate=0.05):
+    def add(self, count, win_start_at=(), land_at=(), marker_rate=0.08, clip_rate=0.05,
+            track_land_at=()):
         for offset in range(count):
             start = offset in win_start_at
             if start:
@@ -68,7 +69,8 @@ class Scenario:
             sample = {
                 "run": self.running,
                 "win_start": start,
-                "land": offset in land_at,
+                "land": offset in land_at or offset in track_land_at,
+                "track_land": offset in track_land_at,
                 "finish": self.rng.random() < marker_rate,
                 "start": self.rng.random() < marker_rate,
                 "abort": self.rng.random() < marker_rate,
@@ -107,18 +109,21 @@ def build(tones, rng):
 
     # Idle after reset, then stage the first set
     scenario.add(80)
-    scenario.stage_tones(20, random_params(rng, tones, 1024))
-    scenario.n_pending = 1024
-
-    # Two windows at N = 1,024 with the second set staged meanwhile
-    first = scenario.here()
-    scenario.add(1024, win_start_at={0}, land_at={0})
-    scenario.stage_tones(2 * (first + 300) + 1, random_params(rng, tones, 1040))
-    scenario.add(1024, win_start_at={0})
+    scenario.stage_tones(20, random_params(rng, tones, 1040))
     scenario.n_pending = 1040
 
-    # Land N = 1,040, restart 333 samples into the next window, then stop
+    # Two windows at N = 1,040, the second after a tracking landing that keeps N although a
+    # commit has already set the pending N
+    first = scenario.here()
     scenario.add(1040, win_start_at={0}, land_at={0})
+    scenario.stage_tones(2 * (first + 200) + 1, random_params(rng, tones, 1040))
+    scenario.n_pending = 1024
+    second = scenario.here()
+    scenario.add(1040, win_start_at={0}, track_land_at={0})
+    scenario.stage_tones(2 * (second + 300) + 1, random_params(rng, tones, 1024))
+
+    # Land N = 1,024, restart 333 samples into the next window, then stop
+    scenario.add(1024, win_start_at={0}, land_at={0})
     scenario.add(333, win_start_at={0})
     scenario.add(200, win_start_at={0})
     scenario.stop()
@@ -175,7 +180,8 @@ def simulate(scenario):
                 if abs(cycle - 2 * index) < 10:
                     sys.exit(f"staging write at cycle {cycle} too close to a landing")
             active = list(staged)
-            n_active = sample["n_pending"]
+            if not sample["track_land"]:
+                n_active = sample["n_pending"]
         if sample["win_start"]:
             phase = [0] * tones
             remainder = [0] * tones
@@ -262,7 +268,8 @@ def write_cycles(scenario, values, signs, angles, path):
 
             # Stimulus
             ctl = (
-                (sample["run"] << 6)
+                (sample["track_land"] << 7)
+                | (sample["run"] << 6)
                 | (sample["win_start"] << 5)
                 | (sample["land"] << 4)
                 | (sample["clip_marker"] << 3)

@@ -34,6 +34,13 @@ module tb_tone;
 
   logic            [     LANES-1:0][PHASE_BITS-1:0] angles;
 
+  logic                                             stage_go;
+  logic                                             stage_done;
+  int unsigned                                      stage_errors;
+  logic                                             time_go;
+  logic                                             time_done;
+  int unsigned                                      time_errors;
+
   string                                            vectors;
   longint unsigned                                  cycle_count;
   int unsigned                                      errors;
@@ -64,6 +71,26 @@ module tb_tone;
       .rst_n(rst_n),
       .theta(theta),
       .iq   (iq)
+  );
+
+  // Staging passes of the table, on their own reset
+  tb_tone_stage #(
+      .CFG(CFG)
+  ) u_stage_test (
+      .clk   (clk),
+      .go    (stage_go),
+      .done  (stage_done),
+      .errors(stage_errors)
+  );
+
+  // Tracking landings of the sequencer, on its own reset
+  tb_tone_time #(
+      .CFG(CFG)
+  ) u_time_test (
+      .clk   (clk),
+      .go    (time_go),
+      .done  (time_done),
+      .errors(time_errors)
   );
 
   // Probe the CORDIC input of every lane
@@ -223,10 +250,18 @@ module tb_tone;
 
   initial begin
     errors = 0;
+    stage_go = 1'b0;
+    time_go = 1'b0;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "tb_tone: +vectors=DIR is required");
     reset_dut();
     check_cordic();
     play_cycles();
+    stage_go = 1'b1;
+    wait (stage_done);
+    errors += stage_errors;
+    time_go = 1'b1;
+    wait (time_done);
+    errors += time_errors;
     if (errors != 0) $fatal(1, "tb_tone: %0d mismatches", errors);
     $display("PASS tb_tone");
     $finish;
