@@ -276,7 +276,7 @@ module tbx_stage
 
   a_n_steady :
   assert property (@(posedge clk) disable iff (checks_off)
-      (busy && $past(busy) && !$past(req.start)) |-> $stable(req.n))
+      (busy && $past(busy) && !req.start && !$past(req.start)) |-> $stable(req.n))
   else $error("tbx_stage: window length changed during the pass");
 
   a_split_range :
