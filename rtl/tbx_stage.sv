@@ -135,13 +135,12 @@ module tbx_stage
 
   // Take the tone's offset modulo N
   // The loop answers two cycles after the read, as the entry enters the first stage. A negative
-  // offset is at least -N, so adding N once reduces it.
+  // offset is at least -N, so adding N once reduces it. The sweep offset is still taken at the
+  // offset stage, because the sweep reduces its first step while the first tones are read.
   logic [WINDOW_BITS-1:0] pass_shift;
 
   always_comb begin
-    if (!tracking) begin
-      pass_shift = req.offset;
-    end else if (req.pass_offset < 0) begin
+    if (req.pass_offset < 0) begin
       pass_shift = req.n + WINDOW_BITS'(req.pass_offset);
     end else begin
       pass_shift = WINDOW_BITS'(req.pass_offset);
@@ -154,10 +153,12 @@ module tbx_stage
   // more subtraction reduces the sum. The rest form one quotient bit each.
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     if (stage == OFFSET_STAGE) begin : g_offset
+      logic [WINDOW_BITS-1:0] shift;
       logic [  WINDOW_BITS:0] sum;
       logic [WINDOW_BITS+1:0] difference;
 
-      assign sum        = {1'b0, item[stage].rest} + {1'b0, item[stage].shift};
+      assign shift      = tracking ? item[stage].shift : req.offset;
+      assign sum        = {1'b0, item[stage].rest} + {1'b0, shift};
       assign difference = {1'b0, sum} - {2'b00, req.n};
 
       always_ff @(posedge clk) begin
@@ -181,7 +182,7 @@ module tbx_stage
         if (!difference[REDUCE_BITS]) begin
           item[stage+1].rest <= difference[WINDOW_BITS-1:0];
         end
-        if (stage == 0) begin
+        if (stage == 0 && tracking) begin
           item[stage+1].shift <= pass_shift;
         end
       end
@@ -257,7 +258,7 @@ module tbx_stage
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (checks_off)
-      valid[OFFSET_STAGE] |-> item[OFFSET_STAGE].shift < req.n)
+      (tracking && valid[OFFSET_STAGE]) |-> item[OFFSET_STAGE].shift < req.n)
   else $error("tbx_stage: offset of a tone not below N");
 
   a_offset_range :
