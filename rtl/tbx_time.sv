@@ -57,7 +57,7 @@ module tbx_time
     logic                   land;
     logic                   land_track;
     logic                   land_off;
-    logic                   loop_on;
+    logic                   idle_on;
     logic                   settle;
     logic                   finish;
     logic                   abort_win;
@@ -112,7 +112,7 @@ module tbx_time
   logic                                plan_land;
   logic                                plan_cut;
   logic                                plan_land_host;
-  logic                                plan_loop_on;
+  logic                                plan_idle_on;
   logic                                plan_settings_now;
   logic                                plan_settle;
   logic        [      WINDOW_BITS-1:0] plan_window;
@@ -156,7 +156,11 @@ module tbx_time
   logic                                win_start;
   logic        [       SWEEP_BITS-1:0] sweep_active;
   logic                                present_clear;
+  logic                                present_settle;
+  logic                                present_off;
+  logic                                present_idle_on;
   logic                                track_on;
+  logic                                track_on_now;
   logic        [ TRACK_COUNT_BITS-1:0] track_count;
   logic                                track_landed;
   desc_push_t                          push;
@@ -274,8 +278,9 @@ module tbx_time
   assign plan_settle = plan_settings_now && (plan_start || (plan_boundary && !plan_stop_now));
   assign plan_window = (plan_land_host && req.change_new_n) ? req.n_pending : plan_n;
 
-  // Turn the loop on at a start from idle or a settings landing
-  assign plan_loop_on = req.track_on_next && (plan_settle || (plan_start && !plan_open));
+  // Note whether a start from idle turns the loop on
+  // Only a mode written while idle reaches it, and that write came before the start command.
+  assign plan_idle_on = req.track_on_next && plan_start && !plan_open;
 
   always_comb begin
     plan_next   = '0;
@@ -286,7 +291,7 @@ module tbx_time
       plan_next.land       = plan_land;
       plan_next.land_track = plan_land && arm_track;
       plan_next.land_off   = plan_land_host && arm_off;
-      plan_next.loop_on    = plan_loop_on;
+      plan_next.idle_on    = plan_idle_on;
       plan_next.settle     = plan_settle;
       plan_next.finish     = plan_boundary;
       plan_next.abort_win  = plan_open && !plan_boundary;
@@ -299,7 +304,6 @@ module tbx_time
       plan_next.land       = plan_land;
       plan_next.land_track = plan_land && arm_track;
       plan_next.land_off   = plan_land_host && arm_off;
-      plan_next.loop_on    = plan_loop_on;
       plan_next.settle     = plan_settle;
       plan_next.finish     = 1'b1;
       plan_next.first      = plan_land_host || plan_settle;
@@ -383,7 +387,9 @@ module tbx_time
       win_start       <= 1'b0;
       sweep_active    <= '0;
       present_clear   <= 1'b0;
-      track_on        <= 1'b0;
+      present_settle  <= 1'b0;
+      present_off     <= 1'b0;
+      present_idle_on <= 1'b0;
       track_count     <= '0;
       track_landed    <= 1'b0;
     end else begin
@@ -396,10 +402,16 @@ module tbx_time
         present       <= '0;
         present_first <= 1'b0;
         present_clear <= 1'b0;
+        present_settle <= 1'b0;
+        present_off <= 1'b0;
+        present_idle_on <= 1'b0;
       end else if (!cs_first && present_idle) begin
         present       <= '0;
         present_first <= 1'b0;
         present_clear <= 1'b0;
+        present_settle <= 1'b0;
+        present_off <= 1'b0;
+        present_idle_on <= 1'b0;
       end else if (!cs_first) begin
         present.track_land       <= plan_last.land_track;
         present.run              <= plan_last.run;
@@ -411,6 +423,9 @@ module tbx_time
         present.marker.finish    <= plan_last.finish;
         present_first            <= plan_last.first;
         present_clear            <= plan_last.land && !plan_last.land_track;
+        present_settle           <= plan_last.settle;
+        present_off              <= plan_last.land_off;
+        present_idle_on          <= plan_last.idle_on;
         if (plan_last.land && !plan_last.land_track) begin
           sweep_active <= req.sweep_pending;
         end
@@ -418,11 +433,6 @@ module tbx_time
           n_active <= plan_last.n;
           if (plan_last.first) begin
             epoch <= epoch_inc;
-          end
-          if (plan_last.land_off) begin
-            track_on <= 1'b0;
-          end else if (plan_last.loop_on) begin
-            track_on <= 1'b1;
           end
           if (plan_last.land_track) begin
             track_count <= track_count + 1'b1;
@@ -433,6 +443,28 @@ module tbx_time
   end
 
   assign gen_ctl = present;
+
+  // Set the loop state in the first cycle of a start
+  // Settings that land at the start take the mode as written up to the cycle before, which the
+  // register file shows from this cycle, so the state is formed here and not with the plan.
+  always_comb begin
+    track_on_now = track_on;
+    if (cs_first && present.win_start) begin
+      if (present_off) begin
+        track_on_now = 1'b0;
+      end else if ((present_settle && req.track_on_next) || present_idle_on) begin
+        track_on_now = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_on <= 1'b0;
+    end else begin
+      track_on <= track_on_now;
+    end
+  end
 
   // Push the descriptor in the second cycle of the start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,7 +479,7 @@ module tbx_time
         push.desc.sweep     <= sweep_active;
         push.desc.first     <= present_first;
         push.desc.tag       <= '{
-            track: track_on,
+            track: track_on_now,
             count: track_count,
             land: present.track_land,
             clear: present_clear
@@ -529,7 +561,7 @@ module tbx_time
   assign rsp.n_active        = n_active;
   assign rsp.count           = tick.count;
   assign rsp.track_landed    = track_landed;
-  assign rsp.track_on        = track_on;
+  assign rsp.track_on        = track_on_now;
 
   // Qualify the pulses
   tbx_pps #(
@@ -806,11 +838,13 @@ module tbx_time
 
   a_loop_off_at_return :
   assert property (@(posedge clk) disable iff (checks_off)
-      $fell(track_on) |-> gen_ctl.win_start && gen_ctl.land && present_clear)
+      (track_on && !track_on_now) |-> cs_first && gen_ctl.win_start && gen_ctl.land
+      && present_clear)
   else $error("tbx_time: loop turned off away from the landing of the return to OFF");
 
   a_loop_on_at_start :
-  assert property (@(posedge clk) disable iff (checks_off) $rose(track_on) |-> gen_ctl.win_start)
+  assert property (@(posedge clk) disable iff (checks_off)
+      (!track_on && track_on_now) |-> cs_first && gen_ctl.win_start && !present_off)
   else $error("tbx_time: loop turned on away from a window start");
 
   // No tracking landing at the decision index of a cancel or later
