@@ -16,6 +16,7 @@ module tb_tone_stage
   localparam int unsigned ENTRY_BITS = 2 * PHASE_BITS + AMP_BITS + 1;
   localparam longint PASS_TAIL = STAGE_PIPE;
   localparam int unsigned PASS_ROUNDS = 24;
+  localparam longint SWEEP_LATE = 7;
 
   typedef struct packed {
     logic                                complete;
@@ -75,6 +76,8 @@ module tb_tone_stage
   logic       ready_before;
   logic [WINDOW_BITS-1:0] next_n;
   logic [WINDOW_BITS-1:0] next_offset;
+  logic [WINDOW_BITS-1:0] late_offset;
+  longint late_cycle;
 
   tbx_table #(
       .CFG  (CFG),
@@ -111,7 +114,8 @@ module tb_tone_stage
     req.host_we      = 1'b0;
     req.pass_offset  = 'x;
     req.n            = next_n;
-    req.offset       = next_offset;
+    req.offset       = (cyc == late_cycle) ? late_offset : next_offset;
+    next_offset      = req.offset;
     if (read_cycle.size() != 0 && read_cycle[0] == cyc - 2) begin
       req.pass_offset = TRACK_OFFSET_BITS'(decided[read_tone[0]]);
       void'(read_cycle.pop_front());
@@ -177,13 +181,16 @@ module tb_tone_stage
     return (start_cycle + 1 > TONES) ? start_cycle + 1 : TONES;
   endfunction
 
-  // N and the offset follow in the next cycle, as they do from the register file's flops
+  // N follows in the next cycle, as it does from the register file's flops, and a sweep offset
+  // comes SWEEP_LATE cycles after the start, when the sweep has reduced its first step
   task automatic start_pass(bit track, int unsigned n, int unsigned offset);
     req.stage_start = 1'b1;
     req.stage_track = track;
     req.stage_bank  = 1'b0;
     next_n          = WINDOW_BITS'(n);
-    next_offset     = WINDOW_BITS'(offset);
+    next_offset     = '0;
+    late_offset     = WINDOW_BITS'(offset);
+    late_cycle      = cyc + SWEEP_LATE;
   endtask
 
   // Check the words of one pass
@@ -354,6 +361,7 @@ module tb_tone_stage
     req.n = WINDOW_BITS'(N_RESET);
     next_n = WINDOW_BITS'(N_RESET);
     next_offset = '0;
+    late_cycle = -1;
     req.pass_offset = 'x;
     ready_before = 1'b0;
     wait (go);

@@ -54,6 +54,7 @@ module tb_tone_time
   bit          settings_pending;
   bit          settings_arrive;
   bit          settings_leave;
+  bit          mode_written;
 
   // Reference state
   longint      epoch;
@@ -65,7 +66,7 @@ module tb_tone_time
   due_t        host_due;
   due_t        track_due;
   due_t        cut;
-  due_t        settings_due;
+  longint      settings_due  [$];
   due_t        stop_due;
   bit          host_due_off;
   bit          host_due_new_n;
@@ -110,10 +111,10 @@ module tb_tone_time
     return longint'(tick.count >> 3);
   endfunction
 
-  // Loop setting that a start at index s sees
-  function automatic bit mode_at(longint s);
+  // Mode as written up to channel sample last
+  function automatic bit mode_at(longint last);
     bit value = 1'b0;
-    foreach (modes[index]) if (modes[index].index <= s) value = modes[index].value;
+    foreach (modes[index]) if (modes[index].index <= last) value = modes[index].value;
     return value;
   endfunction
 
@@ -147,11 +148,11 @@ module tb_tone_time
     if (track_due.valid && cut.valid && s >= cut.index) track_due.valid = 1'b0;
     host_land  = host_due.valid && s >= host_due.index;
     track_land = track_due.valid && s >= track_due.index;
-    settle     = settings_due.valid && s >= settings_due.index;
+    settle     = settings_due.size() != 0 && s >= settings_due[0];
     first      = command || host_land || settle;
     if (first) epoch++;
     if (host_land && host_due_off) loop_on = 1'b0;
-    else if (mode_at(s) && (settle || from_idle)) loop_on = 1'b1;
+    else if ((settle && mode_at(s - 1)) || (from_idle && mode_at(s - COMMAND_LEAD))) loop_on = 1'b1;
     if (track_land) begin
       count = (count + 1) % 16;
       track_landings++;
@@ -187,7 +188,7 @@ module tb_tone_time
       cut.valid = 1'b0;
     end
     if (track_land) track_due.valid = 1'b0;
-    if (settle) settings_due.valid = 1'b0;
+    if (settle) void'(settings_due.pop_front());
     windows = 1'b1;
     last_start = s;
   endtask
@@ -199,6 +200,7 @@ module tb_tone_time
     req.start = 1'b0;
     req.stop = 1'b0;
     req.change_cancel = 1'b0;
+    req.track_on_next = mode_written;
     if (drop_change) begin
       req.change_ready = 1'b0;
       req.change_track = 1'b0;
@@ -299,21 +301,29 @@ module tb_tone_time
   endtask
 
   // A settings write completes in this cycle, with the loop setting it leaves
+  // The register file shows the mode from the next cycle on.
   task automatic write_settings(bit mode);
     if (rsp.state != SEQ_IDLE || settings_pending) begin
       if (settings_pending) fail("settings written while pending");
       req.settings_ready = 1'b1;
       settings_arrive = 1'b1;
-      settings_due = '{valid: 1'b1, index: sample() + COMMAND_LEAD};
+      settings_due.push_back(sample() + COMMAND_LEAD);
     end
-    req.track_on_next = mode;
-    modes.push_back('{index: sample() + COMMAND_LEAD, value: mode});
+    mode_written = mode;
+    modes.push_back('{index: sample(), value: mode});
+  endtask
+
+  // A mode write that joins pending settings
+  task automatic join_mode(bit mode);
+    if (!settings_pending) fail("mode joined no pending settings");
+    mode_written = mode;
+    modes.push_back('{index: sample(), value: mode});
   endtask
 
   // The mode written OFF while the loop is on, which is a change and no setting
   task automatic write_off();
-    req.track_on_next = 1'b0;
-    modes.push_back('{index: sample() + COMMAND_LEAD, value: 1'b0});
+    mode_written = 1'b0;
+    modes.push_back('{index: sample(), value: 1'b0});
   endtask
 
   initial begin
@@ -333,6 +343,7 @@ module tb_tone_time
     settings_pending = 1'b0;
     settings_arrive = 1'b0;
     settings_leave = 1'b0;
+    mode_written = 1'b0;
     epoch = 0;
     count = 0;
     loop_on = 1'b0;
@@ -446,11 +457,32 @@ module tb_tone_time
     boundary = s0 + N_SECOND;
     wait_sample(boundary + 1, 0);
     check_value("loop off after the return to OFF", rsp.track_on, 0);
+
+    // A mode written in the channel sample of the landing start waits for a later start
     wait_sample(boundary + 300, 1);
+    write_settings(1'b0);
+    boundary += N_SECOND;
+    wait_sample(boundary, 0);
     write_settings(1'b1);
+    wait_sample(boundary + 1, 0);
+    check_value("loop off at the settings landing before the mode write", rsp.track_on, 0);
     boundary += N_SECOND;
     wait_sample(boundary + 1, 0);
     check_value("loop on after the settings landing", rsp.track_on, 1);
+
+    // A mode written in the last cycle before the landing start joins the settings
+    wait_sample(boundary + 100, 0);
+    write_off();
+    commit(1'b1, 1'b0, N_SECOND);
+    commit_n();
+    boundary += N_SECOND;
+    wait_sample(boundary + 300, 1);
+    write_settings(1'b0);
+    boundary += N_SECOND;
+    wait_sample(boundary - 1, 1);
+    join_mode(1'b1);
+    wait_sample(boundary + 1, 0);
+    check_value("loop on after a mode write joined the settings", rsp.track_on, 1);
 
     // Enough landings to wrap the count
     $display("tb_tone_time: %0d landings to wrap the count", WRAP_LANDINGS);
@@ -465,7 +497,9 @@ module tb_tone_time
     wait_cycles(100);
 
     if (starts.size() != 0) fail("a start never happened");
-    if (track_due.valid || host_due.valid || settings_due.valid) fail("a landing never happened");
+    if (track_due.valid || host_due.valid || settings_due.size() != 0) begin
+      fail("a landing never happened");
+    end
     $display("tb_tone_time: done, %0d descriptors, %0d tracking landings, %0d mismatches",
              descriptors, track_landings, errors);
     done = 1'b1;
