@@ -405,7 +405,7 @@ module tb_tone_stage
     cancel_alone("cancel in the tail", 1040, TONES + 30);
     run_pass("tracking pass after the cancels", 1'b1, 1024, 0);
 
-    $display("tb_tone_stage: done, %0d mismatches", errors);
+    $display("tb_tone_stage: done after %0d cycles, %0d mismatches", cyc, errors);
     done = 1'b1;
   end
 

@@ -500,8 +500,8 @@ module tb_tone_time
     if (track_due.valid || host_due.valid || settings_due.size() != 0) begin
       fail("a landing never happened");
     end
-    $display("tb_tone_time: done, %0d descriptors, %0d tracking landings, %0d mismatches",
-             descriptors, track_landings, errors);
+    $display("tb_tone_time: done after %0d cycles, %0d descriptors, %0d tracking landings, %0d mismatches",
+             cyc, descriptors, track_landings, errors);
     done = 1'b1;
   end
 
