@@ -497,8 +497,8 @@ The five generators below do not call ``dv/model``. Each holds its own model of 
    * - ``unit-tone``
      - ``tbx_tone`` at 64 tones, a separate ``tbx_cordic``, and ``tbx_table`` with its staging pass and ``tbx_time``, each on its own reset
      - the generator's model of the phase accumulator, CORDIC and reference delay, and the testbench's own models of the staging pass and of tracking landings
-     - all CORDIC angles, then in each cycle the lane values, the CORDIC input angle of each lane and the reference signs and sideband, across a tracking landing that keeps N; then every word, loop request and completion cycle of tracking, sweep and commit passes, and commits and cancels that abandon tracking passes; then the epoch, N, first-of-epoch, tracking tags, loop state and landing pulses of every window start around tracking landings, commits, the return to OFF, settings landings, a stop and a restart
-     - 65,536 angles, then 142,374 cycles, 4,431 cycles of staging passes and 65,254 cycles of window starts
+     - all CORDIC angles, then in each cycle the lane values, the CORDIC input angle of each lane and the reference signs and sideband, across a tracking landing that keeps N; then every word, loop request and completion cycle of tracking, sweep and commit passes, and commits and cancels that abandon tracking passes; then the epoch, N, first-of-epoch, tracking tags, loop state and landing pulses of every window start around tracking landings, commits, the return to OFF, settings landings, a stop, a restart and three PPS starts
+     - 65,536 angles, then 142,374 cycles, 4,431 cycles of staging passes and 76,398 cycles of window starts
    * - ``unit-synth``
      - ``tbx_csum`` and ``tbx_synth`` at 1,024 tones, and ``tbx_fft16`` at 16-bit and 18-bit inputs
      - the generator's model of the channel sum, transform and synthesis bank, and ``numpy.fft`` within a tolerance

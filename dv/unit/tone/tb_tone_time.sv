@@ -16,6 +16,12 @@ module tb_tone_time
   localparam int unsigned N_FIRST = 1024;
   localparam int unsigned N_SECOND = 1040;
   localparam int unsigned WRAP_LANDINGS = 15;
+  localparam int unsigned PPS_WIDTH = 2;
+  localparam longint WAIT_LIMIT = 100_000;
+  localparam longint PPS_START_LEAD = 64;
+  localparam logic [TIME_BITS-1:0] LOAD_FIRST = 64'h0000_0001_0000_0000;
+  localparam logic [TIME_BITS-1:0] LOAD_SECOND = 64'h0000_0002_0000_0000;
+  localparam logic [TIME_BITS-1:0] LOAD_THIRD = 64'h0000_0003_0000_0000;
 
   // Pending changes and settings as the reference sees them, by decision index
   typedef struct {
@@ -34,6 +40,8 @@ module tb_tone_time
   } mode_t;
 
   logic        rst_n;
+  logic        pps;
+  pps_cfg_t    pps_cfg;
   time_req_t   req;
   time_rsp_t   rsp;
   tick_t       tick;
@@ -89,8 +97,8 @@ module tb_tone_time
       .tick      (tick),
       .gen_ctl   (gen_ctl),
       .desc_push (desc_push),
-      .pps       (1'b0),
-      .pps_cfg   ('0),
+      .pps       (pps),
+      .pps_cfg   (pps_cfg),
       .pps_status(pps_status),
       .flush     (flush)
   );
@@ -200,6 +208,7 @@ module tb_tone_time
     req.start = 1'b0;
     req.stop = 1'b0;
     req.change_cancel = 1'b0;
+    pps_cfg.arm = 1'b0;
     req.track_on_next = mode_written;
     if (drop_change) begin
       req.change_ready = 1'b0;
@@ -253,6 +262,7 @@ module tb_tone_time
   // Wait for cycle half (0 or 1) of channel sample s
   task automatic wait_sample(longint s, int half);
     if (sample() > s) fail($sformatf("channel sample %0d already passed", s));
+    if (s - sample() > WAIT_LIMIT) $fatal(1, "tb_tone_time: channel sample %0d never comes", s);
     while (longint'(tick.count) < 8 * s + 4 * half) next();
   endtask
 
@@ -283,11 +293,11 @@ module tb_tone_time
   endtask
 
   // A commit or the return to OFF completes in this cycle, and its pass completes later
-  task automatic commit(bit off, bit new_n, int unsigned n);
+  task automatic commit(bit off, bit new_n, int unsigned n, longint pass_cycles = PASS_CYCLES);
     req.change_cancel = 1'b1;
     cut = '{valid: 1'b1, index: sample() + COMMAND_LEAD};
     if (req.change_ready && req.change_track) drop_change = 1'b1;
-    host_rise  = cyc + PASS_CYCLES;
+    host_rise  = cyc + pass_cycles;
     host_off   = off;
     host_new_n = new_n;
     host_n     = WINDOW_BITS'(n);
@@ -320,6 +330,29 @@ module tb_tone_time
     modes.push_back('{index: sample(), value: mode});
   endtask
 
+  // Arm a start that loads the counter with load_time
+  // PPS is disabled for a few cycles first, so the qualifier acquires again.
+  task automatic pps_arm(logic [TIME_BITS-1:0] load_time);
+    pps_cfg.enable = 1'b0;
+    wait_cycles(4);
+    pps_cfg.enable = 1'b1;
+    while (!rsp.start_allowed) next();
+    pps_cfg.load_time = load_time;
+    pps_cfg.arm = 1'b1;
+    next();
+  endtask
+
+  // Send the pulse that takes the armed start, from this cycle on
+  task automatic pps_pulse(logic [TIME_BITS-1:0] load_time);
+    pps = 1'b1;
+    starts.push_back('{index: longint'(load_time >> 3) + PPS_START_LEAD, from_idle: 1'b1});
+    stop_due.valid = 1'b0;
+    wait_cycles(PPS_WIDTH + 2);
+    pps = 1'b0;
+    for (int cycle = 0; cycle < 8 && tick.count < load_time; cycle++) next();
+    check_value("counter after the load", longint'(tick.count >> 4), longint'(load_time >> 4));
+  endtask
+
   // The mode written OFF while the loop is on, which is a change and no setting
   task automatic write_off();
     mode_written = 1'b0;
@@ -334,6 +367,12 @@ module tb_tone_time
     done = 1'b0;
     errors = 0;
     rst_n = 1'b0;
+    pps = 1'b0;
+    pps_cfg = '0;
+    pps_cfg.enable = 1'b1;
+    pps_cfg.min_width = 16'(PPS_WIDTH);
+    pps_cfg.period = 32'd1_800_000_000;
+    pps_cfg.tolerance = 16'd1800;
     req = '0;
     req.delay = DELAY_BITS'(DELAY_RESET);
     req.n_pending = WINDOW_BITS'(N_FIRST);
@@ -492,6 +531,58 @@ module tb_tone_time
       boundary += N_SECOND;
       wait_sample(boundary + 1, 0);
     end
+    stop();
+    wait_idle();
+
+    // A PPS start lands a tracking change that waited while idle
+    $display("tb_tone_time: PPS starts");
+    track_before = track_landings;
+    track_ready();
+    wait_cycles(20);
+    pps_arm(LOAD_FIRST);
+    wait_cycles(10);
+    pps_pulse(LOAD_FIRST);
+    s0 = longint'(LOAD_FIRST >> 3) + PPS_START_LEAD;
+    wait_sample(s0 + 1, 0);
+    check_value("tracking landing at a PPS start", track_landings, track_before + 1);
+    wait_sample(s0 + 200, 0);
+    stop();
+    wait_idle();
+
+    // A commit while idle cuts a waiting tracking change, and lands at the PPS start alone
+    track_ready();
+    wait_cycles(20);
+    commit(1'b0, 1'b1, N_FIRST);
+    commit_n();
+    wait_cycles(PASS_CYCLES + 10);
+    pps_arm(LOAD_SECOND);
+    wait_cycles(10);
+    pps_pulse(LOAD_SECOND);
+    s0 = longint'(LOAD_SECOND >> 3) + PPS_START_LEAD;
+    wait_sample(s0 + 1, 0);
+    check_value("tracking landing cut before a PPS start", track_landings, track_before + 1);
+    wait_sample(s0 + 200, 0);
+    stop();
+    wait_idle();
+
+    // A load drops a planned tracking landing that a commit had cancelled after its plan
+    // The commit's pass takes as long as at 1,024 tones, so it completes after the PPS start.
+    start();
+    s0 = sample() + COMMAND_LEAD;
+    boundary = s0 + N_FIRST;
+    wait_sample(s0 + 300, 0);
+    track_ready();
+    pps_arm(LOAD_THIRD);
+    wait_sample(boundary - 3, 0);
+    pps = 1'b1;
+    next();
+    commit(1'b0, 1'b0, N_FIRST, MAX_TONES + STAGE_PIPE + 1);
+    commit_n();
+    pps_pulse(LOAD_THIRD);
+    s0 = longint'(LOAD_THIRD >> 3) + PPS_START_LEAD;
+    wait_sample(s0 + N_FIRST + 1, 0);
+    check_value("planned tracking landing dropped by the load", track_landings, track_before + 1);
+    wait_sample(s0 + N_FIRST + 200, 0);
     stop();
     wait_idle();
     wait_cycles(100);
