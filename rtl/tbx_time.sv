@@ -399,18 +399,18 @@ module tbx_time
       win_start       <= cs_first && plan_mid.win_start && !loading;
       track_landed    <= !cs_first && !present_idle && !load_go && plan_last.land_track;
       if (load_go) begin
-        present       <= '0;
-        present_first <= 1'b0;
-        present_clear <= 1'b0;
-        present_settle <= 1'b0;
-        present_off <= 1'b0;
+        present         <= '0;
+        present_first   <= 1'b0;
+        present_clear   <= 1'b0;
+        present_settle  <= 1'b0;
+        present_off     <= 1'b0;
         present_idle_on <= 1'b0;
       end else if (!cs_first && present_idle) begin
-        present       <= '0;
-        present_first <= 1'b0;
-        present_clear <= 1'b0;
-        present_settle <= 1'b0;
-        present_off <= 1'b0;
+        present         <= '0;
+        present_first   <= 1'b0;
+        present_clear   <= 1'b0;
+        present_settle  <= 1'b0;
+        present_off     <= 1'b0;
         present_idle_on <= 1'b0;
       end else if (!cs_first) begin
         present.track_land       <= plan_last.land_track;
