@@ -3,6 +3,7 @@ import numpy as np
 
 from .channel_gain import channel_filter
 from .fixed import cordic_lut, rnd, sat, saturates, transform16
+from .plant import apply_plants
 
 CHANNELS = 16
 DAC_LATENCY = 8 * 17
@@ -90,19 +91,23 @@ def delayed(samples, lag):
 
 # Model the converters
 def converter(y_re, y_im, delay, gain_re, gain_im, noise_re, noise_im, noise_ovr, glitch_re=0, glitch_im=0,
-              taps=None):
+              taps=None, plants=()):
     return converter_port(delayed(y_re, DAC_LATENCY), delayed(y_im, DAC_LATENCY), delay, gain_re, gain_im,
-                          noise_re, noise_im, noise_ovr, glitch_re, glitch_im, taps)
+                          noise_re, noise_im, noise_ovr, glitch_re, glitch_im, taps, plants)
 
 
 def converter_port(dac_re, dac_im, delay, gain_re, gain_im, noise_re, noise_im, noise_ovr, glitch_re=0, glitch_im=0,
-                   taps=None):
-    """ADC samples from the DAC port's samples, delayed by the converters."""
+                   taps=None, plants=()):
+    """ADC samples from the DAC port's samples, delayed by the converters, filtered by the channel taps and
+    notched by the plants."""
     d_re = delayed(dac_re, delay)
     d_im = delayed(dac_im, delay)
     filter_over = False
     if taps is not None:
         d_re, d_im, filter_over = channel_filter(d_re, d_im, *taps)
+    if plants:
+        d_re, d_im, plant_over = apply_plants(d_re, d_im, plants)
+        filter_over = filter_over | plant_over
     a_re = rnd(d_re * gain_re, 14) + noise_re + glitch_re
     a_im = rnd(d_im * gain_im, 14) + noise_im + glitch_im
     over = noise_ovr | filter_over | saturates(a_re, 16) | saturates(a_im, 16)

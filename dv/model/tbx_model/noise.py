@@ -1,6 +1,8 @@
 # Converter noise, glitches and overloads
 import numpy as np
 
+from .plant import resolve_plants, table_frequencies
+
 
 def converter_noise(cycles, converter, seed):
     samples = 4 * cycles
@@ -98,6 +100,20 @@ def tone_frequency(control, tone, index, tones):
         offset -= 1.0
     channel = tone // (tones // 16)
     return channel / 16 + offset / 8
+
+
+# Place the plants on their tones
+def converter_plants(converter, control, tones, cycles):
+    """Plants of the case's converter settings, placed from the tone words and N of the first landing, so a
+    plant stays where the table put its tone while a sweep or the tracking loop moves the tone."""
+    specs = converter.get("plants", [])
+    if not specs:
+        return []
+    landed = [window for window in control.windows if control.landings and window.start == control.landings[0]]
+    if not landed:
+        raise ValueError("the case has plants, but no change lands to place them")
+    params = control.params[landed[0].params]
+    return resolve_plants(specs, table_frequencies(params.word, params.modulus, tones), params.modulus, cycles)
 
 
 def glitch_samples(resolved, samples):
