@@ -7,7 +7,7 @@ from . import datapath
 from .control import COUNTERS, Control
 from .fixed import cordic_lut, crc32, load_prototype
 from .monitor import QualityMonitor, candidate_settings, observed_writes, open_frame_text
-from .noise import converter_noise, glitch_samples, tone_glitches
+from .noise import converter_noise, converter_plants, glitch_samples, tone_glitches
 
 INT32_MIN = -(1 << 31)
 INT32_MAX = (1 << 31) - 1
@@ -172,10 +172,12 @@ class BlockModel:
         noise_re, noise_im, noise_ovr = (self._extend(part, samples) for part in self.noise)
         settings = self.converter
         self.glitches = tone_glitches(settings, control, self.tones)
+        self.plants = converter_plants(settings, control, self.tones, self.cycles)
         glitch_re, glitch_im = glitch_samples(self.glitches, samples)
         adc_re, adc_im, adc_ovr = datapath.converter_port(dac_re, dac_im, settings["delay"], settings["gain_re"],
                                                           settings["gain_im"], noise_re, noise_im, noise_ovr,
-                                                          glitch_re, glitch_im, taps=settings.get("taps"))
+                                                          glitch_re, glitch_im, taps=settings.get("taps"),
+                                                          plants=self.plants)
         self.glitch_re, self.glitch_im = glitch_re, glitch_im
         self.adc_re, self.adc_im, self.adc_ovr = adc_re, adc_im, adc_ovr
         loop_re = datapath.delayed(dac_re, datapath.LOOPBACK_LATENCY - datapath.DAC_LATENCY)
