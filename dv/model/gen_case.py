@@ -15,6 +15,7 @@ from tbx_model.case import load_case  # noqa: E402
 from tbx_model.channel_gain import CENTRE, measured_gains  # noqa: E402
 from tbx_model.control import NAMES, REGISTERS, Access  # noqa: E402
 from tbx_model.noise import ready_pattern  # noqa: E402
+from tbx_model.plant import write_plants  # noqa: E402
 
 FINAL_COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "ABORTS", "SATURATIONS")
 FINAL_READ_SPACING = 4
@@ -100,6 +101,12 @@ def write_dac(path, model, cycles):
             handle.write(text[32 * cycle:32 * cycle + 32] + "\n")
 
 
+# Write the plants and the ADC words that the converter model must drive
+def write_converter_check(out_dir, model, cycles):
+    write_plants(os.path.join(out_dir, "plant.txt"), model.plants)
+    write_noise(os.path.join(out_dir, "adc.txt"), (model.adc_re, model.adc_im, model.adc_ovr), cycles)
+
+
 def generate(case_path, out_dir, quiet=False):
     say = (lambda text: None) if quiet else (lambda text: print(text, flush=True))
     began = time.time()
@@ -153,6 +160,7 @@ def generate(case_path, out_dir, quiet=False):
         for tap_re, tap_im in zip(*converter.get("taps", ((), ()))):
             handle.write(f"tap {tap_re} {tap_im}\n")
     write_noise(os.path.join(out_dir, "noise.hex"), model.noise, cycles)
+    write_converter_check(out_dir, model, cycles)
     with open(os.path.join(out_dir, "ready.txt"), "w") as handle:
         handle.write("\n".join("1" if value else "0" for value in ready) + "\n")
     with open(os.path.join(out_dir, "pps.txt"), "w") as handle:
