@@ -234,6 +234,7 @@ module tb_top;
   logic       latency_done;
   int         check_errors;
   int         latency_errors;
+  int         converter_errors;
   int         reset_errors = 0;
 
   tb_apb #(.TONES(TONES)) apb (
@@ -266,7 +267,8 @@ module tb_top;
     .cycle    (cycle),
     .dac_data (dac_data),
     .adc_data (adc_data),
-    .adc_ovr  (adc_ovr)
+    .adc_ovr  (adc_ovr),
+    .errors   (converter_errors)
   );
 
   tb_axis_sink #(.TONES(TONES)) sink (
@@ -470,7 +472,7 @@ module tb_top;
 
   // Count every fault
   function automatic int total_errors();
-    return apb_errors + sink_errors + check_errors + latency_errors + reset_errors + dac_errors;
+    return apb_errors + sink_errors + check_errors + latency_errors + reset_errors + dac_errors + converter_errors;
   endfunction
 
   // Report progress and guard the run
@@ -493,14 +495,16 @@ module tb_top;
     @(posedge clk);
     $display("tb_top: %0d cycles, %0d transfers, %0d frames, %0d beats", cycle, apb_transfers, sink_frames, sink_beats);
     check_dac_count();
+    converter.check_adc_count();
     if (records_log != 0) begin
       $display("tb_top: %0d frames entered the monitor", probed_frames);
       $fclose(records_log);
     end
     if (writes_log != 0) $fclose(writes_log);
     if (total_errors() != 0)
-      $fatal(1, "tb_top: %0d faults in case %s (APB %0d, stream %0d, frames %0d, latency %0d, reset %0d, DAC %0d)",
-             total_errors(), name, apb_errors, sink_errors, check_errors, latency_errors, reset_errors, dac_errors);
+      $fatal(1, "tb_top: %0d faults in case %s (APB %0d, stream %0d, frames %0d, latency %0d, reset %0d, DAC %0d, ADC %0d)",
+             total_errors(), name, apb_errors, sink_errors, check_errors, latency_errors, reset_errors, dac_errors,
+             converter_errors);
     $display("PASS tb_top %s", name);
     $finish;
   end
