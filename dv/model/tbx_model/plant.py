@@ -194,25 +194,34 @@ def response(plant, frequency, cycle=0):
     return 1 - coupling / (1 - pole * np.exp(-2j * np.pi * np.asarray(frequency)))
 
 
-def calibrate(plant, value, scale_shift, cycle=0, span=0.5, points=21):
+def calibrate(plant, value, scale_shift, cycle=0, span=0.25, points=11, strict=True):
     """eta (two 16-bit signed parts) such that rnd(Im(eta x zs), 14) is 256 times the tone's detuning below
-    its resonance in bins. value is the tone's I + jQ without the plant, zs that value through the plant
-    and shifted right by scale_shift. The response is fitted with a line over +/- span bins."""
+    its resonance in bins. value is the tone's I + jQ without the plant, and zs is that value through the
+    plant, shifted right by scale_shift. e is zero at the resonance and its slope is fitted over +/- span
+    bins. With strict, a plant whose e strays from 256 x detuning by more than 20% within +/- span raises."""
     offset = dict(plant.offsets)[plant.blocks[plant.block_at(cycle)][0]]
     centre = plant.resonance(offset)
     detuning = np.linspace(-span, span, points)
-    z = value * response(plant, centre - detuning * plant.bin, cycle) / 2.0 ** scale_shift
-    design = np.vstack([np.ones(points), detuning]).T
-    (level, slope), *_ = np.linalg.lstsq(design.astype(complex), z, rcond=None)
+    level = value * response(plant, centre, cycle) / 2.0 ** scale_shift
+    change = value * response(plant, centre - detuning * plant.bin, cycle) / 2.0 ** scale_shift - level
+    slope = np.vdot(detuning, change) / np.vdot(detuning, detuning)
 
     # Solve Im(eta level) = 0 and Im(eta slope) = 256 x 2^14 per bin
+    # A full-depth notch has almost no level, so the first row is dropped
+    # when it is that small and the shortest eta is taken.
     system = np.array([[level.imag, level.real], [slope.imag, slope.real]])
-    if abs(np.linalg.det(system)) < 1e-9 * (abs(level) + abs(slope)) ** 2:
-        raise ValueError(f"plant on tone {plant.tone}: the response does not turn near resonance")
-    eta_re, eta_im = np.linalg.solve(system, [0.0, 256.0 * (1 << ERROR_BITS)])
+    (eta_re, eta_im), *_ = np.linalg.lstsq(system, [0.0, 256.0 * (1 << ERROR_BITS)], rcond=1e-3)
     eta = (int(np.round(eta_re)), int(np.round(eta_im)))
     if max(abs(part) for part in eta) >= ETA_LIMIT:
         raise ValueError(f"plant on tone {plant.tone}: eta {eta} needs more than 16 bits, lower the scale shift")
+
+    # Check the linear reading over the span
+    reading = (eta[0] * (level + change).imag + eta[1] * (level + change).real) / (1 << ERROR_BITS)
+    stray = np.abs(reading - 256 * detuning) - 0.2 * 256 * np.abs(detuning)
+    if strict and stray.max() > 1:
+        worst = int(np.argmax(stray))
+        raise ValueError(f"plant on tone {plant.tone}: e reads {reading[worst]:.1f} at {detuning[worst]:+.2f} bins, "
+                         f"more than 20% from {256 * detuning[worst]:.1f}; the plant is too asymmetric")
     return eta
 
 
