@@ -2,7 +2,7 @@
 
 module tb_axis_sink #(
   parameter int TONES = 64,
-  parameter int BEATS = 3 + 9 * TONES / 16
+  parameter int BEATS = 3 + 3 * TONES / 4
 ) (
   input  logic         clk,
   input  logic         active,
@@ -15,6 +15,7 @@ module tb_axis_sink #(
   output logic         axis_tready,
   output logic         frame_strobe,
   output int           frame_cycle,
+  output int           frame_beats,
   output logic [7:0]   frame_bytes[16 * BEATS],
   output int           errors,
   output int           frames,
@@ -22,8 +23,12 @@ module tb_axis_sink #(
 );
   import tb_pkg::*;
 
+  localparam int PLAIN_BEATS = 3 + 9 * TONES / 16;
+  localparam int TRACKED_BEATS = 3 + 3 * TONES / 4;
+
   bit           ready[$];
   int           beat;
+  int           length;
   logic         waiting;
   logic [127:0] held_data;
   logic [15:0]  held_keep;
@@ -42,7 +47,9 @@ module tb_axis_sink #(
       end
       $fclose(fd);
     end
-    $display("tb_axis_sink: %0d cycles of ready pattern, %0d beats a frame", ready.size(), BEATS);
+    $display("tb_axis_sink: %0d cycles of ready pattern, %0d or %0d beats a frame", ready.size(), PLAIN_BEATS,
+             TRACKED_BEATS);
+    if (BEATS < TRACKED_BEATS) $fatal(1, "tb_axis_sink: room for %0d beats, a frame can have %0d", BEATS, TRACKED_BEATS);
   end
 
   // Report a protocol fault
@@ -60,6 +67,7 @@ module tb_axis_sink #(
 
     if (!active) begin
       beat <= 0;
+      length <= PLAIN_BEATS;
       waiting <= 1'b0;
     end else begin
       // Check the beat held while ready was low
@@ -79,17 +87,32 @@ module tb_axis_sink #(
       end
 
       // Collect an accepted beat
+      // Byte 21, in beat 1, gives the record format and so the frame's length.
       if (axis_tvalid === 1'b1 && axis_tready === 1'b1) begin
+        int beats_now;
+        beats_now = length;
+        if (beat == 1) begin
+          case (axis_tdata[8 * 5 +: 8])
+            8'd0: beats_now = PLAIN_BEATS;
+            8'd1: beats_now = TRACKED_BEATS;
+            default: begin
+              fault($sformatf("record format %0d in byte 21", axis_tdata[8 * 5 +: 8]));
+              beats_now = PLAIN_BEATS;
+            end
+          endcase
+          length <= beats_now;
+        end
         beats <= beats + 1;
         for (int i = 0; i < 16; i++) frame_bytes[16 * beat + i] <= axis_tdata[8 * i +: 8];
-        if (axis_tlast !== (beat == BEATS - 1)) begin
-          fault($sformatf("tlast %b at beat %0d of a %0d-beat frame", axis_tlast, beat, BEATS));
+        if (axis_tlast !== (beat == beats_now - 1)) begin
+          fault($sformatf("tlast %b at beat %0d of a %0d-beat frame", axis_tlast, beat, beats_now));
           beat <= 0;
-        end else if (beat == BEATS - 1) begin
+        end else if (beat == beats_now - 1) begin
           beat <= 0;
           frames <= frames + 1;
           frame_strobe <= 1'b1;
           frame_cycle <= cycle;
+          frame_beats <= beats_now;
         end else begin
           beat <= beat + 1;
         end
@@ -108,6 +131,7 @@ module tb_axis_sink #(
     errors = 0;
     frames = 0;
     beats = 0;
+    frame_beats = PLAIN_BEATS;
   end
 
 endmodule

@@ -2,13 +2,14 @@
 
 module tb_frame_check #(
   parameter int TONES = 64,
-  parameter int BEATS = 3 + 9 * TONES / 16
+  parameter int BEATS = 3 + 3 * TONES / 4
 ) (
   input  logic       clk,
   input  logic       active,
   input  logic       final_segment,
   input  logic       frame_strobe,
   input  int         frame_cycle,
+  input  int         frame_beats,
   input  logic [7:0] frame_bytes[16 * BEATS],
   input  logic       drops_valid,
   input  logic [31:0] drops_value,
@@ -18,8 +19,9 @@ module tb_frame_check #(
 );
   import tb_pkg::*;
 
-  localparam int FRAME_BYTES = 16 * BEATS;
-  localparam int CRC_OFFSET = FRAME_BYTES - 4;
+  localparam int PLAIN_BYTES = 16 * (3 + 9 * TONES / 16);
+  localparam int TRACKED_BYTES = 16 * (3 + 3 * TONES / 4);
+  localparam int OFFSET_LIMIT = 1023;
   localparam int MISMATCH_PRINTS = 8;
 
   string   expected[longint];
@@ -34,6 +36,7 @@ module tb_frame_check #(
   int      ignored;
   int      open_frames;
   int      open_digits;
+  int      tracked_frames;
   bit      drops_checked;
   int      capture;
 
@@ -57,9 +60,12 @@ module tb_frame_check #(
       if (blank_line(line)) continue;
       split_words(line, words);
       text = words[words.size() - 1];
-      if (text.len() != 2 * FRAME_BYTES)
-        $fatal(1, "tb_frame_check: %s line %0d holds %0d hex digits, a %0d-tone frame has %0d",
-               path, line_number, text.len(), TONES, 2 * FRAME_BYTES);
+      if (text.len() != 2 * PLAIN_BYTES && text.len() != 2 * TRACKED_BYTES)
+        $fatal(1, "tb_frame_check: %s line %0d holds %0d hex digits, a %0d-tone frame has %0d or %0d",
+               path, line_number, text.len(), TONES, 2 * PLAIN_BYTES, 2 * TRACKED_BYTES);
+      if (text.substr(42, 43) != ((text.len() == 2 * TRACKED_BYTES) ? "01" : "00"))
+        $fatal(1, "tb_frame_check: %s line %0d has record format %s in a frame of %0d bytes",
+               path, line_number, text.substr(42, 43), text.len() / 2);
       if (words.size() > 1) begin
         sequence_number = parse_int(words[0]);
       end else begin
@@ -129,38 +135,53 @@ module tb_frame_check #(
   endfunction
 
   // Check one received frame
+  // Record format 1 has 12-byte records: I, Q, the flag byte, a zero byte
+  // and the offset in force, which never exceeds the bound of 1,023 bins.
   task automatic check_frame();
     longint      sequence_number = longint'(field(0, 4));
     longint      epoch = longint'(field(4, 4));
     longint      length = longint'(field(16, 2));
     longint      tone_count = longint'(field(18, 2));
     logic [7:0]  flags = frame_bytes[20];
+    bit          tracked = frame_bytes[21] == 8'd1;
+    int          record = tracked ? 12 : 9;
+    int          size = tracked ? TRACKED_BYTES : PLAIN_BYTES;
+    int          crc_offset = size - 4;
     logic [31:0] crc = 32'hFFFF_FFFF;
     string       tag = $sformatf("frame %0d (last beat in cycle %0d)", sequence_number, frame_cycle);
 
     // Capture the frame in the layout of expected.txt
     if (capture != 0 && final_segment) begin
       $fwrite(capture, "%0d ", sequence_number);
-      for (int i = 0; i < FRAME_BYTES; i++) $fwrite(capture, "%02x", frame_bytes[i]);
+      for (int i = 0; i < size; i++) $fwrite(capture, "%02x", frame_bytes[i]);
       $fwrite(capture, "\n");
     end
 
     // Recompute the CRC
-    for (int i = 0; i < CRC_OFFSET; i++) crc = crc32_byte(crc, frame_bytes[i]);
+    if (16 * frame_beats != size)
+      fault($sformatf("%s: %0d beats with record format %0d in byte 21", tag, frame_beats, frame_bytes[21]));
+    for (int i = 0; i < crc_offset; i++) crc = crc32_byte(crc, frame_bytes[i]);
     crc = ~crc;
-    if (crc !== 32'(field(CRC_OFFSET, 4)))
-      fault($sformatf("%s: CRC 0x%08h in the frame, 0x%08h computed", tag, 32'(field(CRC_OFFSET, 4)), crc));
+    if (crc !== 32'(field(crc_offset, 4)))
+      fault($sformatf("%s: CRC 0x%08h in the frame, 0x%08h computed", tag, 32'(field(crc_offset, 4)), crc));
 
     // Check the fixed fields
     if (tone_count != longint'(TONES)) fault($sformatf("%s: tone count %0d, build has %0d", tag, tone_count, TONES));
-    if (flags[7:3] != 0 || frame_bytes[21] != 0 || field(24, 8) != 0)
+    if (flags[7:3] != 0 || frame_bytes[21] > 1 || field(24, 8) != 0)
       fault($sformatf("%s: reserved header bits set", tag));
-    for (int tone = 0; tone < TONES; tone++)
-      if (frame_bytes[40 + 9 * tone][7] != 1'b0 || frame_bytes[40 + 9 * tone][2:0] != flags[2:0])
+    for (int tone = 0; tone < TONES; tone++) begin
+      int          base = 32 + record * tone;
+      logic [7:0]  tone_flags = frame_bytes[base + 8];
+      int          offset = int'($signed(16'(field(base + 10, 2))));
+      if ((!tracked && tone_flags[7] != 1'b0) || tone_flags[2:0] != flags[2:0])
         fault($sformatf("%s: flag byte 0x%02h of tone %0d disagrees with window flags 0x%02h",
-                        tag, frame_bytes[40 + 9 * tone], tone, flags));
-    for (int i = 32 + 9 * TONES; i < CRC_OFFSET; i++)
+                        tag, tone_flags, tone, flags));
+      if (tracked && (frame_bytes[base + 9] != 0 || offset > OFFSET_LIMIT || offset < -OFFSET_LIMIT))
+        fault($sformatf("%s: tone %0d has pad byte 0x%02h and offset %0d", tag, tone, frame_bytes[base + 9], offset));
+    end
+    for (int i = 32 + record * TONES; i < crc_offset; i++)
       if (frame_bytes[i] != 0) fault($sformatf("%s: trailer byte %0d is 0x%02h", tag, i, frame_bytes[i]));
+    if (tracked) tracked_frames++;
 
     // Check the order of sequence numbers
     if (received.exists(sequence_number)) fault($sformatf("%s: sequence number received twice", tag));
@@ -183,7 +204,10 @@ module tb_frame_check #(
       string text = expected.exists(sequence_number) ? expected[sequence_number] : optional[sequence_number];
       int    differences = 0;
       int    unchecked = 0;
-      for (int i = 0; i < FRAME_BYTES; i++) begin
+      if (text.len() != 2 * size)
+        fault($sformatf("%s: record format %0d, the model's frame has %0d bytes", tag, frame_bytes[21],
+                        text.len() / 2));
+      for (int i = 0; i < size && text.len() == 2 * size; i++) begin
         logic [7:0] value;
         logic [7:0] care;
         int         open;
@@ -201,7 +225,7 @@ module tb_frame_check #(
         open_digits += unchecked;
       end
       if (differences > 0) fault($sformatf("%s: %0d bytes differ from the model", tag, differences));
-      else matched++;
+      else if (text.len() == 2 * size) matched++;
     end
 
     // Check the window against the model's truth
@@ -240,8 +264,8 @@ module tb_frame_check #(
     foreach (expected[sequence_number])
       if (!received.exists(sequence_number))
         fault($sformatf("frame %0d expected but not received", sequence_number));
-    $display("tb_frame_check: %0d frames matched the model, %0d received past the expected ones",
-             matched, ignored);
+    $display("tb_frame_check: %0d frames matched the model, %0d received past the expected ones, %0d in record format 1",
+             matched, ignored, tracked_frames);
     if (open_frames > 0)
       $display("tb_frame_check: %0d of them with %0d hex digits left open, which only the post-run check judges",
                open_frames, open_digits);
@@ -258,6 +282,7 @@ module tb_frame_check #(
       ignored = 0;
       open_frames = 0;
       open_digits = 0;
+      tracked_frames = 0;
       drops_checked = 0;
     end else begin
       if (frame_strobe) check_frame();

@@ -2,7 +2,7 @@
 
 module tb_latency #(
   parameter int TONES = 64,
-  parameter int BEATS = 3 + 9 * TONES / 16
+  parameter int BEATS = 3 + 3 * TONES / 4
 ) (
   input  logic       clk,
   input  logic       active,

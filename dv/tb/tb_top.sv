@@ -8,7 +8,7 @@ module tb_top;
   import tb_pkg::*;
 
   localparam int TONES = `TBX_TONES;
-  localparam int BEATS = 3 + 9 * TONES / 16;
+  localparam int BEATS = 3 + 3 * TONES / 4;
   localparam int WATCHDOG = 100000;
   localparam int PROGRESS = 10000;
 
@@ -225,6 +225,7 @@ module tb_top;
   int         apb_transfers;
   logic       frame_strobe;
   int         frame_cycle;
+  int         frame_beats;
   logic [7:0] frame_bytes[16 * BEATS];
   int         sink_errors;
   int         sink_frames;
@@ -283,6 +284,7 @@ module tb_top;
     .axis_tready  (axis_tready),
     .frame_strobe (frame_strobe),
     .frame_cycle  (frame_cycle),
+    .frame_beats  (frame_beats),
     .frame_bytes  (frame_bytes),
     .errors       (sink_errors),
     .frames       (sink_frames),
@@ -295,6 +297,7 @@ module tb_top;
     .final_segment (final_segment),
     .frame_strobe  (frame_strobe),
     .frame_cycle   (frame_cycle),
+    .frame_beats   (frame_beats),
     .frame_bytes   (frame_bytes),
     .drops_valid   (drops_valid),
     .drops_value   (drops_value),
