@@ -102,10 +102,10 @@ package tb_pkg;
     return fallback;
   endfunction
 
-  // Get the case directory from +case
+  // Get the case directory from +case, or +vectors in a unit testbench
   function automatic string case_dir();
     string dir;
-    if (!$value$plusargs("case=%s", dir)) dir = ".";
+    if (!$value$plusargs("case=%s", dir) && !$value$plusargs("vectors=%s", dir)) dir = ".";
     return dir;
   endfunction
 
