@@ -49,7 +49,7 @@ Every piece is a module with its own file in ``dv/tb``. The pieces share the cyc
    * - ``tb_apb.sv``
      - replays ``apb.txt``, checks ``pslverr`` and the masked read data, then runs the closing transfers
    * - ``tb_converter.sv``
-     - drives ``adc_data`` and ``adc_ovr`` from the block's own DAC samples, ``converter.txt`` and ``noise.hex``
+     - drives ``adc_data`` and ``adc_ovr`` from the block's own DAC samples, ``converter.txt``, ``plant.txt`` and ``noise.hex``, and compares them with ``adc.txt``
    * - ``tb_axis_sink.sv``
      - drives ``tready`` from ``ready.txt``, assembles frames and checks the AXI4-Stream rules
    * - ``tb_frame_check.sv``
@@ -148,22 +148,26 @@ where d[n - k] is the DAC sample at port index n - k - delay (zero for a negativ
 
 To show that the gains reach the frames, the generator runs such a case a second time with the taps replaced by 48 more samples of converter delay. For every channel it divides the tone values of the clean frames by those of the second run and prints the measured gain next to the setting. It stops with an error when a channel is more than 0.05 off its setting or two channels are less than 0.1 apart. The tolerance covers tones of the neighbouring channels, which leak into a channel through the analysis bank with their own gain.
 
+A case can also place resonators in the converter path with ``plants`` in its converter settings. Each plant is a one-pole complex notch whose resonance is given in bins from a tone's frequency and can step or ramp during the run. The generator computes the integer coefficients of every plant, block by block, and writes them to ``plant.txt``. The converter model passes each sample through the plants after the taps and before the gain, in the integer arithmetic that ``dv/model/README.rst`` states under Resonator plant, so the ADC samples still agree bit for bit.
+
+The converter model compares every word and over-range nibble it drives with the model's word for that cycle in ``adc.txt``, from cycle 0 after each reset. The run fails on any difference, and when the run after the last reset compares fewer words than the file holds.
+
 Because the ADC port has no equivalent of the one-channel-sample loopback tap, a converter delay x aligns the reference in ADC mode when D = 43 + x / 8. The cases use x = (D - 43) x 8, counting the 48 samples of the taps in x where a case has them. D = 28 cannot be aligned in ADC mode, so ``delay_min`` runs with x = 0 and the reference 15 channel samples early, which changes nothing in the comparison with the model.
 
 AXI4-Stream sink
 ~~~~~~~~~~~~~~~~
 
-The sink drives ``tready`` from ``ready.txt`` (one line per cycle, high after the end of the file). It checks that ``tkeep`` is all ones on every valid beat, that ``tlast`` marks exactly beat 2 + 9T/16 of each frame, and that a beat waiting for ``tready`` keeps ``tvalid`` high with ``tdata``, ``tkeep`` and ``tlast`` unchanged. The last rule is also a concurrent assertion. The cycle of each frame's last beat is recorded.
+The sink drives ``tready`` from ``ready.txt`` (one line per cycle, high after the end of the file). It checks that ``tkeep`` is all ones on every valid beat, that ``tlast`` marks exactly beat 2 + 9T/16 of a frame of record format 0 and beat 2 + 3T/4 of a frame of record format 1, with the format taken from byte 21 in beat 1, and that a beat waiting for ``tready`` keeps ``tvalid`` high with ``tdata``, ``tkeep`` and ``tlast`` unchanged. The last rule is also a concurrent assertion. The cycle of each frame's last beat is recorded.
 
 Frame checks
 ~~~~~~~~~~~~
 
 Every received frame is written to ``received.txt`` in the layout of ``expected.txt``, which is what the noise-floor script reads. Then the frame checker tests:
 
-#. The CRC-32, recomputed bitwise over bytes 0 to 43 + 9T (reflected polynomial 0xEDB88320, initial value and final XOR all ones).
-#. The tone count, the zero header and trailer bytes, and the flag bytes. Bit 7 is clear everywhere, and bits 0 to 2 of every tone's flag byte equal the window flags.
+#. The CRC-32, recomputed bitwise over bytes 0 to 43 + 9T, or 43 + 12T in record format 1 (reflected polynomial 0xEDB88320, initial value and final XOR all ones).
+#. The tone count, the record format (0 or 1, matching the frame's length), the zero header and trailer bytes, and the flag bytes. Bits 0 to 2 of every tone's flag byte equal the window flags. In record format 0 bit 7 is clear everywhere. In record format 1 the byte after the flag byte is zero and the offset lies within 1,023 bins of zero.
 #. Sequence numbers increase and none repeats.
-#. The frame equals the line of ``expected.txt`` or ``maybe.txt`` with its sequence number. A mismatch prints the sequence number, the byte offsets and the expected and seen bytes.
+#. The frame equals the line of ``expected.txt`` or ``maybe.txt`` with its sequence number, which must have the same record format. A mismatch prints the sequence number, the byte offsets and the expected and seen bytes.
 #. N and epoch in the header equal the model's window in ``windows.txt``, which fixes the N samples per tone and their epoch.
 #. No frame lacks a window flag whose truth column in ``windows.txt`` is set (over-range, clip, reconfiguration).
 
@@ -288,6 +292,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``delay_max``
      - ``DELAY`` = 255 in ADC mode with the converter delay aligned at 1,696 samples
      - R9
+   * - ``plant_notch_adc``
+     - ADC mode through four plants beside their tones, at rest between bins, stepped on an odd cycle, ramped over 9,000 and 4,003 cycles, with noise, unequal I and Q gain and a tone glitch. Every ADC word is compared with the model
+     -
    * - ``swap_n_start_one_window``
      - a swap, a new N and a restart in one window, once with staging complete before the restart (the change lands at the restart) and once with the restart first (it lands at the next boundary)
      -
@@ -484,7 +491,7 @@ Unit testbenches
 
 A unit testbench drives one unit, or a short chain of units, on its own ports. You run one with ``make unit-<name>``, which first runs ``dv/unit/<name>/gen_vectors.py`` to write the stimulus and the expected values into ``build/unit/<name>``, and then the simulator on ``dv/unit/<name>/files.f`` with the top module ``tb_<name>`` and ``+vectors`` pointing to that folder. A run prints its progress and ends with ``PASS tb_<name>``, or stops with a fatal error that names the first fault. The unit file lists do not define ``TBX_SMALL``, so a testbench built on ``CFG_BUILD`` runs the 1,024-tone configuration. The tone testbench is fixed at 64 tones, and the output-path and register testbenches run both builds side by side on one clock.
 
-The five generators below do not call ``dv/model``. Each holds its own model of the datapath sections that its unit implements, and the analysis and synthesis generators read the prototype from ``dv/model/prototype.txt``. The register testbench has no generator and computes its expected values itself.
+The generators below do not call ``dv/model``. Each holds its own model of the datapath sections that its unit implements, and the analysis and synthesis generators read the prototype from ``dv/model/prototype.txt``. The register testbench has no generator and computes its expected values itself.
 
 .. list-table:: Unit testbenches
    :header-rows: 1
@@ -524,6 +531,11 @@ The five generators below do not call ``dv/model``. Each holds its own model of 
      - values computed in the testbench from the interface chapter
      - register accesses and error bits, counters, table, staging, markers, descriptors, time base, settings landings and sweep
      - 140,296 cycles
+   * - ``unit-frames``
+     - the top-level testbench's sink and frame checker, at 64 tones, with no RTL
+     - frames of both record formats packed with Python's ``struct`` and ``zlib.crc32``
+     - six clean frames in turn of both formats, seven frames with one fault each that the checker must count exactly (an offset, the CRC, the pad byte, an offset beyond 1,023 bins, bit 7 in format 0, a tone's window flag, the wrong format), and a format 1 frame cut at the format 0 length that the sink must fault
+     - 15 frames at 60% random ``tready``
 
 Tone
 ~~~~
