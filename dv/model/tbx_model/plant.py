@@ -126,9 +126,10 @@ def resolve_plants(specs, frequencies, length, cycles):
 
 
 # Run one plant over a sample stream
-def plant_states(plant, x_re, x_im):
-    """State r of every sample (STATE_BITS fraction bits):
-    r[n] = sat32(rnd(p r[n-1] + g x[n] 2^STATE_BITS, POLE_BITS)), part by part, with r[-1] = 0."""
+def run_plant(plant, x_re, x_im, first=0, state=(0, 0)):
+    """State r of samples first to first + len(x) - 1 (STATE_BITS fraction bits), from the state after
+    sample first - 1: r[n] = sat32(rnd(p r[n-1] + g x[n] 2^STATE_BITS, POLE_BITS)), part by part.
+    Returns both parts and the state after the last sample."""
     count = len(x_re)
     x_re = x_re.tolist() if isinstance(x_re, np.ndarray) else list(x_re)
     x_im = x_im.tolist() if isinstance(x_im, np.ndarray) else list(x_im)
@@ -137,12 +138,13 @@ def plant_states(plant, x_re, x_im):
     half = 1 << (POLE_BITS - 1)
     high = STATE_LIMIT - 1
     low = -STATE_LIMIT
-    r_re = r_im = 0
-    edges = [4 * block[0] for block in plant.blocks[1:]] + [count]
+    r_re, r_im = state
+    last = first + count
+    edges = [4 * block[0] for block in plant.blocks[1:]] + [last]
     for (cycle, p_re, p_im, g_re, g_im), end in zip(plant.blocks, edges):
-        for n in range(min(4 * cycle, count), min(end, count)):
-            u_re = x_re[n] << STATE_BITS
-            u_im = x_im[n] << STATE_BITS
+        for n in range(max(4 * cycle, first), min(end, last)):
+            u_re = x_re[n - first] << STATE_BITS
+            u_im = x_im[n - first] << STATE_BITS
             if not (u_re or u_im or r_re or r_im):
                 continue
             next_re = (p_re * r_re - p_im * r_im + g_re * u_re - g_im * u_im + half) >> POLE_BITS
@@ -152,23 +154,47 @@ def plant_states(plant, x_re, x_im):
                 r_re = high if r_re > high else low
             if r_im > high or r_im < low:
                 r_im = high if r_im > high else low
-            state_re[n] = r_re
-            state_im[n] = r_im
-    return np.array(state_re, dtype=np.int64), np.array(state_im, dtype=np.int64)
+            state_re[n - first] = r_re
+            state_im[n - first] = r_im
+    return np.array(state_re, dtype=np.int64), np.array(state_im, dtype=np.int64), (r_re, r_im)
+
+
+def plant_states(plant, x_re, x_im):
+    """State r of every sample of a stream that starts at sample 0, with r[-1] = 0."""
+    state_re, state_im, _ = run_plant(plant, x_re, x_im)
+    return state_re, state_im
+
+
+class PlantChain:
+    """The plants of a run, applied to consecutive pieces of the sample stream from sample 0 on, each plant
+    keeping its state from one piece to the next."""
+
+    def __init__(self, plants):
+        self.plants = list(plants)
+        self.states = [(0, 0)] * len(self.plants)
+        self.first = 0
+
+    def apply(self, x_re, x_im):
+        """y[n] = sat16(x[n] - sum over plants of rnd(r[n], STATE_BITS)) for the next len(x) samples, and where
+        either part saturated."""
+        x_re = np.asarray(x_re, dtype=np.int64)
+        x_im = np.asarray(x_im, dtype=np.int64)
+        total_re = np.zeros(len(x_re), dtype=np.int64)
+        total_im = np.zeros(len(x_re), dtype=np.int64)
+        for number, plant in enumerate(self.plants):
+            state_re, state_im, self.states[number] = run_plant(plant, x_re, x_im, self.first, self.states[number])
+            total_re += (state_re + (1 << (STATE_BITS - 1))) >> STATE_BITS
+            total_im += (state_im + (1 << (STATE_BITS - 1))) >> STATE_BITS
+        self.first += len(x_re)
+        y_re = x_re - total_re
+        y_im = x_im - total_im
+        over = (y_re < -32768) | (y_re > 32767) | (y_im < -32768) | (y_im > 32767)
+        return np.clip(y_re, -32768, 32767), np.clip(y_im, -32768, 32767), over
 
 
 def apply_plants(x_re, x_im, plants):
-    """y[n] = sat16(x[n] - sum over plants of rnd(r[n], STATE_BITS)), and where either part saturated."""
-    total_re = np.zeros(len(x_re), dtype=np.int64)
-    total_im = np.zeros(len(x_re), dtype=np.int64)
-    for plant in plants:
-        state_re, state_im = plant_states(plant, x_re, x_im)
-        total_re += (state_re + (1 << (STATE_BITS - 1))) >> STATE_BITS
-        total_im += (state_im + (1 << (STATE_BITS - 1))) >> STATE_BITS
-    y_re = x_re - total_re
-    y_im = x_im - total_im
-    over = (y_re < -32768) | (y_re > 32767) | (y_im < -32768) | (y_im > 32767)
-    return np.clip(y_re, -32768, 32767), np.clip(y_im, -32768, 32767), over
+    """The plants applied to a whole stream from sample 0."""
+    return PlantChain(plants).apply(x_re, x_im)
 
 
 def write_plants(path, plants):

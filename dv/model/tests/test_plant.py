@@ -4,8 +4,9 @@ import pytest
 
 from tbx_model import BlockModel
 from tbx_model.case import prepare_case
-from tbx_model.plant import (POLE_BITS, STATE_BITS, Plant, apply_plants, calibrate, calibrate_case, coefficients,
-                             error_signal, plant_states, resolve_plants, response, tone_frequency, tone_values)
+from tbx_model.plant import (POLE_BITS, STATE_BITS, Plant, PlantChain, apply_plants, calibrate, calibrate_case,
+                             coefficients, error_signal, plant_states, resolve_plants, response, tone_frequency,
+                             tone_values)
 
 LENGTH = 1024
 TONES = 64
@@ -186,6 +187,23 @@ def test_plants_follow_the_stated_arithmetic():
           f"samples")
     assert np.array_equal(y_re, ref_re) and np.array_equal(y_im, ref_im) and np.array_equal(over, ref_over)
     assert over.any() and (np.abs(saturated) >= 2 ** 31 - 1).any()
+
+
+def test_pieces_continue_the_stream():
+    print("plant: a stream applied in pieces equals the whole stream")
+    rng = np.random.default_rng(17)
+    count = 4 * 3000
+    x_re = rng.integers(-20000, 20000, count)
+    x_im = rng.integers(-20000, 20000, count)
+    plants = [one_plant(offset=0.2, moves=[{"cycle": 700, "offset": -1.0, "ramp": 600}]),
+              one_plant(offset=0.5, width=1.0, depth=1.0, moves=[{"cycle": 1501, "offset": 2.0}], reference=-0.2)]
+    whole = apply_plants(x_re, x_im, plants)
+    chain = PlantChain(plants)
+    cuts = [0, 1, 2799, 2800, 4004, 6001, 6003, 9000, count]
+    pieces = [chain.apply(x_re[low:high], x_im[low:high]) for low, high in zip(cuts, cuts[1:])]
+    for part in range(3):
+        assert np.array_equal(np.concatenate([piece[part] for piece in pieces]), whole[part])
+    print(f"  {len(pieces)} pieces, {count} samples, equal")
 
 
 # Run a small case in ADC mode
