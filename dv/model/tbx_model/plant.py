@@ -55,7 +55,7 @@ def table_frequencies(words, length, tones):
 # Quantize the pole and the coupling
 def coefficients(frequency, width, depth, phase, length):
     """Integer p and g (POLE_BITS fraction bits) of a notch at frequency (turns per converter sample)
-    with a full width at half depth of width bins and a depth of depth at its centre."""
+    whose depth |1 - H| is depth at its centre and stays above depth / sqrt(2) over width bins."""
     scale = 1 << POLE_BITS
     radius = np.exp(-np.pi * width / (8 * length))
     pole = radius * np.exp(2j * np.pi * frequency)
