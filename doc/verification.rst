@@ -295,6 +295,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``plant_notch_adc``
      - ADC mode through four plants beside their tones, at rest between bins, stepped on an odd cycle, ramped over 9,000 and 4,003 cycles, with noise, unequal I and Q gain and a tone glitch. Every ADC word is compared with the model
      -
+   * - ``plant_overrange_adc``
+     - sixteen plants whose coupling is turned by half a turn, so they double their tones, with every tone in phase and ``HEADROOM`` 1 in ADC mode. The plants' output saturates, sets the over-range bits and flags every window
+     -
    * - ``swap_n_start_one_window``
      - a swap, a new N and a restart in one window, once with staging complete before the restart (the change lands at the restart) and once with the restart first (it lands at the next boundary)
      -
