@@ -105,6 +105,7 @@ module tbx_qmon
     logic [TONE_BITS-1:0]  tone;
     logic                  active;
     logic                  fresh;
+    logic                  reseed;
     frame_cfg_t            frame;
     logic [COUNT_BITS-1:0] warm;
     logic [COUNT_BITS-1:0] flagged;
@@ -122,6 +123,7 @@ module tbx_qmon
   typedef struct packed {
     logic                  write;
     logic                  start;
+    logic                  reseed;
     logic                  update;
     logic                  glitch;
     logic                  substituted;
@@ -139,8 +141,10 @@ module tbx_qmon
   logic        [     TONE_BITS-1:0] entry_tone;
   logic                             refresh_1;
   logic        [         TONES-1:0] fresh_q;
+  logic        [         TONES-1:0] reseed_q;
   logic                             usable_1;
   logic                             active_1;
+  logic                             retune_1;
 
   // Pipelines
   mark_t                            mark_q       [  1:LATENCY];
@@ -234,16 +238,18 @@ module tbx_qmon
     end
   end
 
-  // Stage 1: judge usability and look up the fresh bit
+  // Stage 1: judge usability and look up the fresh and re-seed bits
   assign usable_1 = (rec_q[1].hdr.win_flags[FLAG_RECONFIG:FLAG_OVERRANGE] == '0)
-      && !rec_q[1].flags[FLAG_SATURATED];
+      && !rec_q[1].flags[FLAG_SATURATED] && !rec_q[1].flags[FLAG_RETUNE];
   assign active_1 = mark_q[1].valid && frame_q.enable && usable_1;
+  assign retune_1 = mark_q[1].valid && frame_q.enable && rec_q[1].flags[FLAG_RETUNE];
 
   always_comb begin
     ctl_1        = '0;
     ctl_1.tone   = read_tone;
     ctl_1.active = active_1;
     ctl_1.fresh  = refresh_1 || fresh_q[read_tone];
+    ctl_1.reseed = !ctl_1.fresh && reseed_q[read_tone];
     ctl_1.frame  = frame_q;
   end
 
@@ -257,6 +263,22 @@ module tbx_qmon
       end
       if (active_1) begin
         fresh_q[read_tone] <= 1'b0;
+      end
+    end
+  end
+
+  // Mark a retuned tone for re-seeding, and clear the mark at a refresh or a usable record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reseed_q <= '0;
+    end else begin
+      if (mark_q[1].valid && refresh_1) begin
+        reseed_q <= '0;
+      end
+      if (retune_1) begin
+        reseed_q[read_tone] <= 1'b1;
+      end else if (active_1) begin
+        reseed_q[read_tone] <= 1'b0;
       end
     end
   end
@@ -514,17 +536,21 @@ module tbx_qmon
     assign var_update_9 = VAR_BITS'(update_9 >> ctl_q[STAGE_DECIDE].frame.var_shift);
     assign mean_value_9[part] = VALUE_BITS'(mean_q[STAGE_DECIDE] >>> FRACTION_BITS);
 
-    // Stage 9: pick the new mean and variance
+    // Stage 9: pick the new mean and variance, a re-seed keeping the variance
     always_ff @(posedge clk) begin
-      if (decision.start) begin
+      if (decision.start || decision.reseed) begin
         mean_next_10[part] <= {value_9, FRACTION_BITS'(0)};
-        var_next_10[part]  <= '0;
       end else if (decision.update) begin
         mean_next_10[part] <= mean_update_9;
-        var_next_10[part]  <= var_update_9;
       end else begin
         mean_next_10[part] <= mean_q[STAGE_DECIDE];
-        var_next_10[part]  <= var_q[STAGE_DECIDE];
+      end
+      if (decision.start) begin
+        var_next_10[part] <= '0;
+      end else if (decision.update) begin
+        var_next_10[part] <= var_update_9;
+      end else begin
+        var_next_10[part] <= var_q[STAGE_DECIDE];
       end
     end
   end
@@ -546,6 +572,9 @@ module tbx_qmon
         decision.start   = 1'b1;
         decision.warmup  = 1'b1;
         decision.warm    = ctl_q[STAGE_DECIDE].frame.warmup - 1'b1;
+        decision.flagged = '0;
+      end else if (ctl_q[STAGE_DECIDE].reseed) begin
+        decision.reseed  = 1'b1;
         decision.flagged = '0;
       end else if (ctl_q[STAGE_DECIDE].warm != '0) begin
         decision.update = 1'b1;
@@ -586,7 +615,7 @@ module tbx_qmon
   always_ff @(posedge clk) begin
     out_q <= rec_q[LATENCY-1];
     out_q.flags <= {
-      1'b0,
+      rec_q[LATENCY-1].flags[FLAG_RETUNE],
       decision.warmup,
       decision.substituted,
       decision.glitch,
@@ -706,8 +735,10 @@ module tbx_qmon
       in.last, LATENCY
   ) && out.hdr == $past(
       in.hdr, LATENCY
+  ) && out.offset == $past(
+      in.offset, LATENCY
   )))
-  else $error("tbx_qmon: record header or markers changed");
+  else $error("tbx_qmon: record header, offset or markers changed");
 
   a_contiguous :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -724,9 +755,12 @@ module tbx_qmon
     in.valid |-> (in.last == (tone_count_q == (TONE_INDEX_BITS + 1)'(TONES - 1))))
   else $error("tbx_qmon: last marker away from the final tone");
 
-  a_upper_flags_clear :
-  assert property (@(posedge clk) disable iff (checks_off) out.valid |-> out.flags[7] == 1'b0)
-  else $error("tbx_qmon: reserved flag bit set");
+  a_retune_passes :
+  assert property (@(posedge clk) disable iff (checks_off)
+    in.valid |-> ##LATENCY out.flags[FLAG_RETUNE] == $past(
+      in.flags[FLAG_RETUNE], LATENCY
+  ))
+  else $error("tbx_qmon: retune bit changed");
 
   a_substitute_with_glitch :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -740,7 +774,7 @@ module tbx_qmon
 
   a_unusable_untouched :
   assert property (@(posedge clk) disable iff (checks_off)
-    out.valid && out.flags[FLAG_SATURATED:FLAG_OVERRANGE] != '0
+    out.valid && (out.flags[FLAG_SATURATED:FLAG_OVERRANGE] != '0 || out.flags[FLAG_RETUNE])
         |-> out.flags[FLAG_WARMUP:FLAG_GLITCH] == '0 && out.i == $past(
       in.i, LATENCY
   ) && out.q == $past(
@@ -755,6 +789,68 @@ module tbx_qmon
       read_tone, READ_TO_WRITE
   ))
   else $error("tbx_qmon: write-back address differs from the read");
+
+  // Re-seed rule
+  logic reseed_out;
+  assign reseed_out = mark_q[LATENCY].valid && ctl_q[LATENCY].active && ctl_q[LATENCY].reseed;
+
+  a_retune_marks :
+  assert property (@(posedge clk) disable iff (checks_off) retune_1 |=> reseed_q[$past(
+      read_tone
+  )])
+  else $error("tbx_qmon: retuned record left no re-seed mark");
+
+  a_usable_clears_mark :
+  assert property (@(posedge clk) disable iff (checks_off) active_1 |=> !reseed_q[$past(
+      read_tone
+  )])
+  else $error("tbx_qmon: usable record left its re-seed mark");
+
+  a_refresh_clears_marks :
+  assert property (@(posedge clk) disable iff (checks_off)
+    mark_q[1].valid && refresh_1 |=> (reseed_q & ~(TONES'(1) << $past(
+      read_tone
+  ))) == '0)
+  else $error("tbx_qmon: re-seed mark kept across a refresh");
+
+  a_mark_only_when_enabled :
+  assert property (@(posedge clk) disable iff (checks_off)
+    mark_q[1].valid && !frame_q.enable |=> $stable(
+      reseed_q
+  ))
+  else $error("tbx_qmon: re-seed mark changed while disabled");
+
+  a_fresh_over_reseed :
+  assert property (@(posedge clk) disable iff (checks_off)
+    mark_q[STAGE_DECIDE].valid && ctl_q[STAGE_DECIDE].fresh |-> !decision.reseed)
+  else $error("tbx_qmon: fresh tone re-seeded");
+
+  a_reseed_record_untouched :
+  assert property (@(posedge clk) disable iff (checks_off)
+    reseed_out |-> out.flags[FLAG_WARMUP:FLAG_GLITCH] == '0 && !events.glitch && out.i == $past(
+      in.i, LATENCY
+  ) && out.q == $past(
+      in.q, LATENCY
+  ))
+  else $error("tbx_qmon: re-seeded record judged or changed");
+
+  // Compare the re-seeded state word with the word read in stage 3 and the record's values
+  logic [PARTS-1:0][VALUE_BITS-1:0] reseed_value_check;
+  assign reseed_value_check[PART_I] = rec_q[STAGE_STATE].i;
+  assign reseed_value_check[PART_Q] = rec_q[STAGE_STATE].q;
+
+  a_reseed_state :
+  assert property (@(posedge clk) disable iff (checks_off)
+    reseed_out |-> writeback_10.write && write_state.flagged == '0 && write_state.warm == $past(
+      state_3.warm, STAGE_WRITE - STAGE_STATE
+  ) && write_state.variance == $past(
+      state_3.variance, STAGE_WRITE - STAGE_STATE
+  ) && write_state.mean[PART_I] == {
+    $past(reseed_value_check[PART_I], STAGE_WRITE - STAGE_STATE), FRACTION_BITS'(0)
+  } && write_state.mean[PART_Q] == {
+    $past(reseed_value_check[PART_Q], STAGE_WRITE - STAGE_STATE), FRACTION_BITS'(0)
+  })
+  else $error("tbx_qmon: re-seed wrote other than x 2^8, the old variance and w, and f = 0");
 
   // Check the pipelined arithmetic against the formulas written whole
   // Keep every value that $past samples in these module-level arrays, not in the generate block.

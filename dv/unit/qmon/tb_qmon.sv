@@ -73,25 +73,32 @@ module tb_qmon;
   end
 
   // Load the stimulus and the expected records
+  // A line may end with two more fields, the header's record format and the record's offset,
+  // which are zero when left out.
   task automatic load_vectors();
     int fd;
     int items;
     int line_number;
-    logic [31:0] value[21];
+    string text;
+    logic [31:0] value[23];
 
     fd = $fopen({vectors, "/stimulus.txt"}, "r");
     if (fd == 0) $fatal(1, "tb_qmon: cannot open %s/stimulus.txt", vectors);
     line_number = 0;
-    while (!$feof(fd)) begin
+    while ($fgets(text, fd) > 0) begin
       stimulus_t entry;
       logic [63:0] timestamp;
-      items = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+      value[21] = '0;
+      value[22] = '0;
+      items = $sscanf(text, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
                       value[0], value[1], value[2], value[3], value[4], value[5], value[6], value[7],
                       value[8], value[9], value[10], value[11], timestamp, value[13], value[14],
-                      value[15], value[16], value[17], value[18], value[19], value[20]);
+                      value[15], value[16], value[17], value[18], value[19], value[20], value[21],
+                      value[22]);
       if (items <= 0) break;
       line_number++;
-      if (items != 21) $fatal(1, "tb_qmon: stimulus.txt line %0d has %0d fields", line_number, items);
+      if (items != 21 && items != 23)
+        $fatal(1, "tb_qmon: stimulus.txt line %0d has %0d fields", line_number, items);
       entry.rst_n = value[0][0];
       entry.cfg.enable = value[1][0];
       entry.cfg.substitute = value[2][0];
@@ -110,9 +117,11 @@ module tb_qmon;
       entry.rec.hdr.win_flags = value[15][7:0];
       entry.rec.hdr.sweep = value[16][15:0];
       entry.rec.hdr.first = value[17][0];
+      entry.rec.hdr.format = value[21][0];
       entry.rec.i = value[18];
       entry.rec.q = value[19];
       entry.rec.flags = value[20][7:0];
+      entry.rec.offset = value[22][RECORD_OFFSET_BITS-1:0];
       stimulus.push_back(entry);
     end
     $fclose(fd);
@@ -120,15 +129,19 @@ module tb_qmon;
     fd = $fopen({vectors, "/expected.txt"}, "r");
     if (fd == 0) $fatal(1, "tb_qmon: cannot open %s/expected.txt", vectors);
     line_number = 0;
-    while (!$feof(fd)) begin
+    while ($fgets(text, fd) > 0) begin
       expected_t entry;
       logic [63:0] timestamp;
-      items = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+      value[14] = '0;
+      value[15] = '0;
+      items = $sscanf(text, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
                       value[0], value[1], value[2], value[3], timestamp, value[5], value[6], value[7],
-                      value[8], value[9], value[10], value[11], value[12], value[13]);
+                      value[8], value[9], value[10], value[11], value[12], value[13], value[14],
+                      value[15]);
       if (items <= 0) break;
       line_number++;
-      if (items != 14) $fatal(1, "tb_qmon: expected.txt line %0d has %0d fields", line_number, items);
+      if (items != 14 && items != 16)
+        $fatal(1, "tb_qmon: expected.txt line %0d has %0d fields", line_number, items);
       entry.segment = int'(value[0]);
       entry.rec.valid = 1'b1;
       entry.rec.first = value[1][0];
@@ -140,9 +153,11 @@ module tb_qmon;
       entry.rec.hdr.win_flags = value[7][7:0];
       entry.rec.hdr.sweep = value[8][15:0];
       entry.rec.hdr.first = value[9][0];
+      entry.rec.hdr.format = value[14][0];
       entry.rec.i = value[10];
       entry.rec.q = value[11];
       entry.rec.flags = value[12][7:0];
+      entry.rec.offset = value[15][RECORD_OFFSET_BITS-1:0];
       entry.events = int'(value[13]);
       while (segment_first.size() <= entry.segment) begin
         segment_first.push_back(expected.size());
@@ -165,8 +180,9 @@ module tb_qmon;
 
   // Describe a record
   function automatic string describe(rec_t rec);
-    return $sformatf("seq %0d epoch %0d first %b last %b i %0d q %0d flags 0x%02h", rec.hdr.seq, rec.hdr.epoch,
-                     rec.first, rec.last, $signed(rec.i), $signed(rec.q), rec.flags);
+    return $sformatf("seq %0d epoch %0d first %b last %b i %0d q %0d flags 0x%02h offset %0d format %0d",
+                     rec.hdr.seq, rec.hdr.epoch, rec.first, rec.last, $signed(rec.i), $signed(rec.q),
+                     rec.flags, $signed(rec.offset), rec.hdr.format);
   endfunction
 
   // Close a segment at a reset or at the end
