@@ -72,56 +72,75 @@ module tb_qmon;
     forever #5 clk = ~clk;
   end
 
+  // Split a vector line into its hex fields
+  function automatic void split_fields(string text, ref logic [63:0] field[$]);
+    logic [63:0] value;
+    logic [ 7:0] character;
+    bit          inside_field;
+    field.delete();
+    value = '0;
+    inside_field = 1'b0;
+    for (int index = 0; index <= text.len(); index++) begin
+      character = (index < text.len()) ? text[index] : 8'h20;
+      if (character >= "0" && character <= "9") begin
+        value = {value[59:0], 4'(character - "0")};
+        inside_field = 1'b1;
+      end else if ((character >= "a" && character <= "f") || (character >= "A" && character <= "F")) begin
+        value = {value[59:0], 4'((character | 8'h20) - "a" + 10)};
+        inside_field = 1'b1;
+      end else if (character == 8'h20 || character == 8'h09 || character == 8'h0a || character == 8'h0d) begin
+        if (inside_field) field.push_back(value);
+        value = '0;
+        inside_field = 1'b0;
+      end else begin
+        $fatal(1, "tb_qmon: bad character in vector line: %s", text);
+      end
+    end
+  endfunction
+
   // Load the stimulus and the expected records
   // A line may end with two more fields, the header's record format and the record's offset,
   // which are zero when left out.
   task automatic load_vectors();
     int fd;
-    int items;
     int line_number;
     string text;
-    logic [31:0] value[23];
+    logic [63:0] field[$];
 
     fd = $fopen({vectors, "/stimulus.txt"}, "r");
     if (fd == 0) $fatal(1, "tb_qmon: cannot open %s/stimulus.txt", vectors);
     line_number = 0;
     while ($fgets(text, fd) > 0) begin
       stimulus_t entry;
-      logic [63:0] timestamp;
-      value[21] = '0;
-      value[22] = '0;
-      items = $sscanf(text, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-                      value[0], value[1], value[2], value[3], value[4], value[5], value[6], value[7],
-                      value[8], value[9], value[10], value[11], timestamp, value[13], value[14],
-                      value[15], value[16], value[17], value[18], value[19], value[20], value[21],
-                      value[22]);
-      if (items <= 0) break;
+      split_fields(text, field);
+      if (field.size() == 0) continue;
       line_number++;
-      if (items != 21 && items != 23)
-        $fatal(1, "tb_qmon: stimulus.txt line %0d has %0d fields", line_number, items);
-      entry.rst_n = value[0][0];
-      entry.cfg.enable = value[1][0];
-      entry.cfg.substitute = value[2][0];
-      entry.cfg.k = value[3][3:0];
-      entry.cfg.mean_shift = value[4][3:0];
-      entry.cfg.var_shift = value[5][3:0];
-      entry.cfg.warmup = value[6][7:0];
-      entry.cfg.restart = value[7][7:0];
-      entry.rec.valid = value[8][0];
-      entry.rec.first = value[9][0];
-      entry.rec.last = value[10][0];
-      entry.rec.hdr.seq = value[11];
-      entry.rec.hdr.timestamp = timestamp;
-      entry.rec.hdr.epoch = value[13];
-      entry.rec.hdr.n = value[14][15:0];
-      entry.rec.hdr.win_flags = value[15][7:0];
-      entry.rec.hdr.sweep = value[16][15:0];
-      entry.rec.hdr.first = value[17][0];
-      entry.rec.hdr.format = value[21][0];
-      entry.rec.i = value[18];
-      entry.rec.q = value[19];
-      entry.rec.flags = value[20][7:0];
-      entry.rec.offset = value[22][RECORD_OFFSET_BITS-1:0];
+      if (field.size() != 21 && field.size() != 23)
+        $fatal(1, "tb_qmon: stimulus.txt line %0d has %0d fields", line_number, field.size());
+      while (field.size() < 23) field.push_back('0);
+      entry.rst_n = field[0][0];
+      entry.cfg.enable = field[1][0];
+      entry.cfg.substitute = field[2][0];
+      entry.cfg.k = field[3][3:0];
+      entry.cfg.mean_shift = field[4][3:0];
+      entry.cfg.var_shift = field[5][3:0];
+      entry.cfg.warmup = field[6][7:0];
+      entry.cfg.restart = field[7][7:0];
+      entry.rec.valid = field[8][0];
+      entry.rec.first = field[9][0];
+      entry.rec.last = field[10][0];
+      entry.rec.hdr.seq = field[11][31:0];
+      entry.rec.hdr.timestamp = field[12];
+      entry.rec.hdr.epoch = field[13][31:0];
+      entry.rec.hdr.n = field[14][15:0];
+      entry.rec.hdr.win_flags = field[15][7:0];
+      entry.rec.hdr.sweep = field[16][15:0];
+      entry.rec.hdr.first = field[17][0];
+      entry.rec.hdr.format = field[21][0];
+      entry.rec.i = field[18][31:0];
+      entry.rec.q = field[19][31:0];
+      entry.rec.flags = field[20][7:0];
+      entry.rec.offset = field[22][RECORD_OFFSET_BITS-1:0];
       stimulus.push_back(entry);
     end
     $fclose(fd);
@@ -131,34 +150,29 @@ module tb_qmon;
     line_number = 0;
     while ($fgets(text, fd) > 0) begin
       expected_t entry;
-      logic [63:0] timestamp;
-      value[14] = '0;
-      value[15] = '0;
-      items = $sscanf(text, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-                      value[0], value[1], value[2], value[3], timestamp, value[5], value[6], value[7],
-                      value[8], value[9], value[10], value[11], value[12], value[13], value[14],
-                      value[15]);
-      if (items <= 0) break;
+      split_fields(text, field);
+      if (field.size() == 0) continue;
       line_number++;
-      if (items != 14 && items != 16)
-        $fatal(1, "tb_qmon: expected.txt line %0d has %0d fields", line_number, items);
-      entry.segment = int'(value[0]);
+      if (field.size() != 14 && field.size() != 16)
+        $fatal(1, "tb_qmon: expected.txt line %0d has %0d fields", line_number, field.size());
+      while (field.size() < 16) field.push_back('0);
+      entry.segment = int'(field[0]);
       entry.rec.valid = 1'b1;
-      entry.rec.first = value[1][0];
-      entry.rec.last = value[2][0];
-      entry.rec.hdr.seq = value[3];
-      entry.rec.hdr.timestamp = timestamp;
-      entry.rec.hdr.epoch = value[5];
-      entry.rec.hdr.n = value[6][15:0];
-      entry.rec.hdr.win_flags = value[7][7:0];
-      entry.rec.hdr.sweep = value[8][15:0];
-      entry.rec.hdr.first = value[9][0];
-      entry.rec.hdr.format = value[14][0];
-      entry.rec.i = value[10];
-      entry.rec.q = value[11];
-      entry.rec.flags = value[12][7:0];
-      entry.rec.offset = value[15][RECORD_OFFSET_BITS-1:0];
-      entry.events = int'(value[13]);
+      entry.rec.first = field[1][0];
+      entry.rec.last = field[2][0];
+      entry.rec.hdr.seq = field[3][31:0];
+      entry.rec.hdr.timestamp = field[4];
+      entry.rec.hdr.epoch = field[5][31:0];
+      entry.rec.hdr.n = field[6][15:0];
+      entry.rec.hdr.win_flags = field[7][7:0];
+      entry.rec.hdr.sweep = field[8][15:0];
+      entry.rec.hdr.first = field[9][0];
+      entry.rec.hdr.format = field[14][0];
+      entry.rec.i = field[10][31:0];
+      entry.rec.q = field[11][31:0];
+      entry.rec.flags = field[12][7:0];
+      entry.rec.offset = field[15][RECORD_OFFSET_BITS-1:0];
+      entry.events = int'(field[13]);
       while (segment_first.size() <= entry.segment) begin
         segment_first.push_back(expected.size());
         segment_events.push_back(0);
@@ -167,6 +181,9 @@ module tb_qmon;
       expected.push_back(entry);
     end
     $fclose(fd);
+    if (stimulus.size() == 0 || expected.size() == 0)
+      $fatal(1, "tb_qmon: %0d stimulus lines and %0d expected records loaded from %s", stimulus.size(),
+             expected.size(), vectors);
     segment_first.push_back(expected.size());
     $display("tb_qmon: %0d stimulus cycles, %0d expected records in %0d segments, %0d tones a frame",
              stimulus.size(), expected.size(), segment_first.size() - 1, TONES);
