@@ -18,7 +18,10 @@ module tbx_pkt
 );
 
   localparam int unsigned TONES = CFG.tones;
-  localparam int unsigned FRAME_BEATS = frame_beats(CFG.tones);
+  localparam int unsigned PLAIN_BEATS = frame_beats(CFG.tones);
+  localparam int unsigned TRACKED_BEATS = frame_beats_tracked(CFG.tones);
+  localparam int unsigned FRAME_BEATS = (TRACKED_BEATS > PLAIN_BEATS) ? TRACKED_BEATS : PLAIN_BEATS;
+  localparam int unsigned SPARE_BEATS = FRAME_BEATS - PLAIN_BEATS;
   localparam int unsigned FIFO_DEPTH = FRAME_BEATS;
   localparam int unsigned ROOM_LIMIT = FIFO_DEPTH - FRAME_BEATS;
   localparam int unsigned BEAT_INDEX_BITS = $clog2(FRAME_BEATS);
@@ -29,13 +32,15 @@ module tbx_pkt
   localparam int unsigned ROW_BITS = (BANK_ROWS > 1) ? $clog2(BANK_ROWS) : 1;
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_BITS = 2;
-  localparam int unsigned RECORD_BYTES = 9;
-  localparam int unsigned RECORD_BITS = 8 * RECORD_BYTES;
+  localparam int unsigned PLAIN_RECORD_BYTES = 9;
+  localparam int unsigned TRACKED_RECORD_BYTES = 12;
+  localparam int unsigned RECORD_BITS = 8 * TRACKED_RECORD_BYTES;
   localparam int unsigned FILL_BITS = $clog2(AXIS_BYTES);
   localparam int unsigned PARTIAL_BITS = AXIS_BITS - 8;
-  localparam int unsigned SPAN_BYTES = AXIS_BYTES + RECORD_BYTES - 1;
+  localparam int unsigned SPAN_BYTES = AXIS_BYTES + TRACKED_RECORD_BYTES - 1;
   localparam int unsigned SPAN_BITS = 8 * SPAN_BYTES;
-  localparam int unsigned EMIT_FILL = AXIS_BYTES - RECORD_BYTES;
+  localparam int unsigned PLAIN_EMIT_FILL = AXIS_BYTES - PLAIN_RECORD_BYTES;
+  localparam int unsigned TRACKED_EMIT_FILL = AXIS_BYTES - TRACKED_RECORD_BYTES;
   localparam int unsigned TONE_COUNT_BITS = 16;
   localparam int unsigned WIN_FLAG_BITS = 3;
   localparam int unsigned CRC_BITS = 32;
@@ -117,20 +122,23 @@ module tbx_pkt
   endfunction
 
   // Input stage
-  // The control bits of rec_q are unused because they travel in reset flops
+  // Only the header of rec_q is used, because the control bits travel in reset flops and the
+  // record bytes in record_q
   /* verilator lint_off UNUSEDSIGNAL */
   req_t                                   rec_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   rec_valid_q;
   logic                                   rec_first_q;
   logic                                   rec_last_q;
+  logic  [ RECORD_BITS-1:0]               record_q;
+  logic                                   tracked;
 
   // Record packer
   logic  [   FILL_BITS-1:0]               fill_q;
   logic  [PARTIAL_BITS-1:0]               partial_q;
   logic  [PARTIAL_BITS-1:0]               partial_used;
-  logic  [ RECORD_BITS-1:0]               record_bytes;
   logic  [   SPAN_BITS-1:0]               window;
+  logic  [   FILL_BITS-1:0]               fill_step;
   logic                                   pack_emit;
 
   // Beat to the FIFO
@@ -164,6 +172,9 @@ module tbx_pkt
   logic  [  LEVEL_BITS-1:0]               reserved_q;
   logic  [  LEVEL_BITS-1:0]               reserved_next;
   logic                                   take_allowed_q;
+  logic                                   store_tracked_q;
+  logic  [BEAT_INDEX_BITS-1:0]            rd_beat_q;
+  logic                                   rd_final;
   logic                                   rd_go;
   logic                                   rd_inflight_q;
   logic  [   BANK_BITS-1:0]               rd_bank_q;
@@ -219,21 +230,30 @@ module tbx_pkt
     end
   end
 
+  // Lay out the record bytes by format, format 0 sending bit 7 of the flag byte as zero
   always_ff @(posedge clk) begin
     rec_q <= rec;
+    if (rec.hdr.format) begin
+      record_q <= {rec.offset, 8'd0, rec.flags, rec.q, rec.i};
+    end else begin
+      record_q <= RECORD_BITS'({1'b0, rec.flags[FLAG_RETUNE-1:0], rec.q, rec.i});
+    end
   end
 
+  assign tracked = rec_q.hdr.format;
+
   // Place the record after the bytes already held
-  assign record_bytes = {rec_q.flags, rec_q.q, rec_q.i};
   assign partial_used = rec_first_q ? '0 : partial_q;
-  assign window = (SPAN_BITS'(record_bytes) << {fill_q, 3'b000}) | SPAN_BITS'(partial_used);
-  assign pack_emit = rec_valid_q && (fill_q >= FILL_BITS'(EMIT_FILL));
+  assign window = (SPAN_BITS'(record_q) << {fill_q, 3'b000}) | SPAN_BITS'(partial_used);
+  assign pack_emit = rec_valid_q
+      && (fill_q >= (tracked ? FILL_BITS'(TRACKED_EMIT_FILL) : FILL_BITS'(PLAIN_EMIT_FILL)));
+  assign fill_step = tracked ? FILL_BITS'(TRACKED_RECORD_BYTES) : FILL_BITS'(PLAIN_RECORD_BYTES);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q <= '0;
     end else if (rec_valid_q) begin
-      fill_q <= fill_q + FILL_BITS'(RECORD_BYTES);
+      fill_q <= fill_q + fill_step;
     end
   end
 
@@ -258,7 +278,8 @@ module tbx_pkt
       beat_data = {
         64'd0,
         rec_q.hdr.sweep,
-        8'd0,
+        7'd0,
+        rec_q.hdr.format,
         (8 - WIN_FLAG_BITS)'(0),
         rec_q.hdr.win_flags[WIN_FLAG_BITS-1:0],
         TONE_COUNT_BITS'(TONES),
@@ -349,11 +370,17 @@ module tbx_pkt
     end
   end
 
-  // Reserve a whole frame at the take and release it beat by beat
+  // Reserve the longer frame at the take, give back the spare beats once the header shows
+  // format 0, and release the rest beat by beat
+  // A take needs every beat of the frame before it read, so a format 0 frame waits as it did
+  // when the FIFO held one format 0 frame and the stream keeps its timing.
   always_comb begin
     reserved_next = reserved_q;
     if (frame_take) begin
       reserved_next = reserved_next + LEVEL_BITS'(FRAME_BEATS);
+    end
+    if (rec_first_q && !tracked) begin
+      reserved_next = reserved_next - LEVEL_BITS'(SPARE_BEATS);
     end
     if (rd_go) begin
       reserved_next = reserved_next - 1'b1;
@@ -376,25 +403,35 @@ module tbx_pkt
       && ((LEVEL_BITS'(queue_count_q) + LEVEL_BITS'(rd_inflight_q)) < LEVEL_BITS'(QUEUE_DEPTH))
       && !(wr_valid_q && (wr_slot_q.bank == rd_slot_q.bank));
 
+  // Count the beats read of the frame in the store, which is the only frame there
+  assign rd_final = rd_beat_q == (store_tracked_q ? BEAT_INDEX_BITS'(TRACKED_BEATS - 1)
+                                                  : BEAT_INDEX_BITS'(PLAIN_BEATS - 1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_slot_q     <= '0;
-      rd_slot_q     <= '0;
-      stored_q      <= '0;
-      rd_inflight_q <= 1'b0;
-      rd_bank_q     <= '0;
-      rd_last_q     <= 1'b0;
+      wr_slot_q       <= '0;
+      rd_slot_q       <= '0;
+      stored_q        <= '0;
+      store_tracked_q <= 1'b0;
+      rd_beat_q       <= '0;
+      rd_inflight_q   <= 1'b0;
+      rd_bank_q       <= '0;
+      rd_last_q       <= 1'b0;
     end else begin
       if (wr_valid_q) begin
         wr_slot_q <= slot_next(wr_slot_q);
       end
       if (rd_go) begin
         rd_slot_q <= slot_next(rd_slot_q);
+        rd_beat_q <= rd_final ? '0 : rd_beat_q + 1'b1;
+      end
+      if (rec_first_q) begin
+        store_tracked_q <= tracked;
       end
       stored_q      <= stored_q + LEVEL_BITS'(wr_valid_q) - LEVEL_BITS'(rd_go);
       rd_inflight_q <= rd_go;
       rd_bank_q     <= rd_slot_q.bank;
-      rd_last_q     <= rd_slot_q == LAST_SLOT;
+      rd_last_q     <= rd_final;
     end
   end
 
@@ -421,7 +458,7 @@ module tbx_pkt
     );
   end
 
-  // Check that a frame of 3 + 9 T / 16 beats fills the three banks evenly
+  // Check that the longer frame fills the three banks evenly
   if (BANK_ROWS * BANKS != FIFO_DEPTH) begin : g_bank_check
     $error("tbx_pkt: %0d beats do not fill %0d banks", FIFO_DEPTH, BANKS);
   end
@@ -514,9 +551,59 @@ module tbx_pkt
   logic                       awaiting_q;
   logic [  TONE_INDEX_BITS:0] record_count_q;
   logic [BEAT_INDEX_BITS-1:0] out_beat_q;
+  logic [BEAT_INDEX_BITS-1:0] written_q;
   logic                       accept;
+  logic                       frame_end;
+  logic [                1:0] format_order_q;
+  logic [                1:0] format_count_q;
+  logic [BEAT_INDEX_BITS-1:0] out_final;
+  logic [BEAT_INDEX_BITS-1:0] written_final;
 
   assign accept = axis.tvalid && tready;
+  assign frame_end = accept && axis.tlast;
+
+  // Keep the formats of the frames between their header and their tlast, oldest in bit 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_order_q <= '0;
+      format_count_q <= '0;
+    end else begin
+      case ({
+        rec_first_q, frame_end
+      })
+        2'b10: begin
+          format_order_q[format_count_q[0]] <= tracked;
+          format_count_q <= format_count_q + 1'b1;
+        end
+        2'b01: begin
+          format_order_q <= {1'b0, format_order_q[1]};
+          format_count_q <= format_count_q - 1'b1;
+        end
+        2'b11: begin
+          if (format_count_q == 2'd1) begin
+            format_order_q <= {1'b0, tracked};
+          end else begin
+            format_order_q <= {tracked, format_order_q[1]};
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign out_final = format_order_q[0] ? BEAT_INDEX_BITS'(TRACKED_BEATS - 1)
+                                       : BEAT_INDEX_BITS'(PLAIN_BEATS - 1);
+  assign written_final = store_tracked_q ? BEAT_INDEX_BITS'(TRACKED_BEATS - 1)
+                                         : BEAT_INDEX_BITS'(PLAIN_BEATS - 1);
+
+  // Count the beats written of the frame in the store, the head beat being beat 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (wr_valid_q) begin
+      written_q <= wr_head_q ? BEAT_INDEX_BITS'(1) : written_q + 1'b1;
+    end
+  end
 
   // Track the frame promised by the last take
   always_ff @(posedge clk or negedge rst_n) begin
@@ -562,8 +649,29 @@ module tbx_pkt
 
   a_tlast_on_final_beat :
   assert property (@(posedge clk) disable iff (checks_off)
-    accept |-> (axis.tlast == (out_beat_q == BEAT_INDEX_BITS'(FRAME_BEATS - 1))))
-  else $error("tbx_pkt: tlast on beat %0d of %0d", out_beat_q, FRAME_BEATS);
+    accept |-> format_count_q != '0 && (axis.tlast == (out_beat_q == out_final)))
+  else
+    $error(
+        "tbx_pkt: tlast %0b on beat %0d of a frame of %0d",
+        $sampled(axis.tlast),
+        $sampled(out_beat_q),
+        $sampled(out_final) + 1'b1
+    );
+
+  a_frame_beats_written :
+  assert property (@(posedge clk) disable iff (checks_off)
+    wr_valid_q && wr_trailer_q |-> written_q == written_final)
+  else
+    $error(
+        "tbx_pkt: trailer after %0d beats in a frame of %0d",
+        $sampled(written_q),
+        $sampled(written_final) + 1'b1
+    );
+
+  a_formats_in_flight :
+  assert property (@(posedge clk) disable iff (checks_off)
+    format_count_q <= 2'd2 && !(rec_first_q && format_count_q == 2'd2 && !frame_end))
+  else $error("tbx_pkt: more than two frames between header and tlast");
 
   a_frame_event :
   assert property (@(posedge clk) disable iff (checks_off) frame_event == $past(
@@ -585,6 +693,11 @@ module tbx_pkt
   assert property (@(posedge clk) disable iff (checks_off)
     stored_q <= reserved_q && reserved_q <= LEVEL_BITS'(FIFO_DEPTH))
   else $error("tbx_pkt: more beats stored than reserved");
+
+  a_whole_reserve_at_header :
+  assert property (@(posedge clk) disable iff (checks_off)
+    rec_first_q |-> !frame_take && reserved_q == LEVEL_BITS'(FRAME_BEATS) && stored_q == '0)
+  else $error("tbx_pkt: header met a partial reservation or an earlier frame in the store");
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -643,7 +756,8 @@ module tbx_pkt
 
   a_tail_beat_ends_records :
   assert property (@(posedge clk) disable iff (checks_off)
-    rec_last_q |-> pack_emit && fill_q == FILL_BITS'(EMIT_FILL))
+    rec_last_q |-> pack_emit && fill_q == (tracked ? FILL_BITS'(TRACKED_EMIT_FILL)
+                                                    : FILL_BITS'(PLAIN_EMIT_FILL)))
   else $error("tbx_pkt: last record leaves a partial beat");
 `endif
 

@@ -11,7 +11,6 @@ module tb_pkt_env
 );
 
   localparam int unsigned TONES = CFG.tones;
-  localparam int unsigned FRAME_BEATS = frame_beats(CFG.tones);
   localparam int unsigned WINDOW_PERIOD = 2 * TONES;
   localparam int unsigned FAST_PERIOD = TONES + 64;
   localparam int unsigned STALL_WINDOWS = 6;
@@ -31,7 +30,10 @@ module tb_pkt_env
   logic [ACC_BITS-1:0] stim_i[$];
   logic [ACC_BITS-1:0] stim_q[$];
   logic [7:0] stim_flags[$];
+  logic [RECORD_OFFSET_BITS-1:0] stim_offset[$];
   beat_t expect_beat[$];
+  int unsigned frame_first_beat[$];
+  int unsigned frame_length[$];
   int unsigned frame_total;
 
   // DUT
@@ -124,23 +126,46 @@ module tb_pkt_env
     return random_next() % limit;
   endfunction
 
+  // Split a vector line into its hex fields
+  function automatic void split_fields(string text, ref logic [63:0] field[$]);
+    logic [63:0] value;
+    logic [ 7:0] character;
+    bit          inside_field;
+    field.delete();
+    value = '0;
+    inside_field = 1'b0;
+    for (int index = 0; index <= text.len(); index++) begin
+      character = (index < text.len()) ? text[index] : 8'h20;
+      if (character >= "0" && character <= "9") begin
+        value = {value[59:0], 4'(character - "0")};
+        inside_field = 1'b1;
+      end else if ((character >= "a" && character <= "f") || (character >= "A" && character <= "F")) begin
+        value = {value[59:0], 4'((character | 8'h20) - "a" + 10)};
+        inside_field = 1'b1;
+      end else if (character == 8'h20 || character == 8'h09 || character == 8'h0a || character == 8'h0d) begin
+        if (inside_field) begin
+          field.push_back(value);
+        end
+        value = '0;
+        inside_field = 1'b0;
+      end else begin
+        $fatal(1, "tb_pkt: bad character in vector line: %s", text);
+      end
+    end
+  endfunction
+
   // Read the vectors of this build
+  // A header line may end with the record format and a record line with the offset, both zero
+  // when left out.
   task automatic load_vectors();
     string dir;
     string path;
+    string text;
     int fd;
     int count;
+    int unsigned beats;
     frame_hdr_t header;
-    logic [SEQ_BITS-1:0] seq;
-    logic [EPOCH_BITS-1:0] epoch;
-    logic [TIME_BITS-1:0] timestamp;
-    logic [WINDOW_BITS-1:0] window_length;
-    logic [7:0] win_flags;
-    logic [SWEEP_BITS-1:0] sweep;
-    logic [3:0] first_of_epoch;
-    logic [ACC_BITS-1:0] value_i;
-    logic [ACC_BITS-1:0] value_q;
-    logic [7:0] flags;
+    logic [63:0] field[$];
     beat_t beat;
 
     if (!$value$plusargs("vectors=%s", dir)) begin
@@ -152,41 +177,41 @@ module tb_pkt_env
       $fatal(1, "tb_pkt: cannot open %s", path);
     end
     frame_total = 0;
-    while (!$feof(
-        fd
-    )) begin
-      count = $fscanf(
-          fd,
-          "%h %h %h %h %h %h %h\n",
-          seq,
-          epoch,
-          timestamp,
-          window_length,
-          win_flags,
-          sweep,
-          first_of_epoch
-      );
-      if (count != 7) begin
-        break;
+    beats = 0;
+    while ($fgets(text, fd) > 0) begin
+      split_fields(text, field);
+      if (field.size() == 0) begin
+        continue;
       end
+      if (field.size() != 7 && field.size() != 8) begin
+        $fatal(1, "tb_pkt: header of frame %0d in %s has %0d fields", frame_total, path, field.size());
+      end
+      field.push_back('0);
       header = '{
-          seq: seq,
-          epoch: epoch,
-          timestamp: timestamp,
-          n: window_length,
-          win_flags: win_flags,
-          sweep: sweep,
-          first: first_of_epoch[0]
+          seq: field[0][SEQ_BITS-1:0],
+          epoch: field[1][EPOCH_BITS-1:0],
+          timestamp: field[2],
+          n: field[3][WINDOW_BITS-1:0],
+          win_flags: field[4][7:0],
+          sweep: field[5][SWEEP_BITS-1:0],
+          first: field[6][0],
+          format: field[7][0]
       };
       stim_hdr.push_back(header);
+      frame_first_beat.push_back(beats);
+      frame_length.push_back(header.format ? frame_beats_tracked(TONES) : frame_beats(TONES));
+      beats += frame_length[frame_total];
       for (int unsigned tone = 0; tone < TONES; tone++) begin
-        count = $fscanf(fd, "%h %h %h\n", value_i, value_q, flags);
-        if (count != 3) begin
-          $fatal(1, "tb_pkt: %s ends inside frame %0d", path, frame_total);
+        count = $fgets(text, fd);
+        split_fields(text, field);
+        if (count <= 0 || (field.size() != 3 && field.size() != 4)) begin
+          $fatal(1, "tb_pkt: %s ends inside frame %0d or has a bad record line", path, frame_total);
         end
-        stim_i.push_back(value_i);
-        stim_q.push_back(value_q);
-        stim_flags.push_back(flags);
+        field.push_back('0);
+        stim_i.push_back(field[0][ACC_BITS-1:0]);
+        stim_q.push_back(field[1][ACC_BITS-1:0]);
+        stim_flags.push_back(field[2][7:0]);
+        stim_offset.push_back(field[3][RECORD_OFFSET_BITS-1:0]);
       end
       frame_total++;
     end
@@ -208,7 +233,7 @@ module tb_pkt_env
     end
     $fclose(fd);
 
-    if (frame_total == 0 || expect_beat.size() != frame_total * FRAME_BEATS) begin
+    if (frame_total == 0 || expect_beat.size() != beats) begin
       $fatal(1, "tb_pkt: %0d frames but %0d expected beats", frame_total, expect_beat.size());
     end
     $display("tb_pkt[%0d]: loaded %0d frames from %s", TONES, frame_total, dir);
@@ -256,12 +281,12 @@ module tb_pkt_env
       if (axis.tkeep !== '1) begin
         $fatal(1, "tb_pkt[%0d]: tkeep %h", TONES, axis.tkeep);
       end
-      expected = expect_beat[taken[0]*FRAME_BEATS+beat_index];
+      expected = expect_beat[frame_first_beat[taken[0]]+beat_index];
       if (axis.tdata !== expected) begin
         $fatal(1, "tb_pkt[%0d]: frame %0d beat %0d is %h, expected %h", TONES, taken[0],
                beat_index, axis.tdata, expected);
       end
-      if (axis.tlast !== (beat_index == FRAME_BEATS - 1)) begin
+      if (axis.tlast !== (beat_index == frame_length[taken[0]] - 1)) begin
         $fatal(1, "tb_pkt[%0d]: tlast %0b on beat %0d of frame %0d", TONES, axis.tlast, beat_index,
                taken[0]);
       end
@@ -296,7 +321,12 @@ module tb_pkt_env
       if (!expected.valid) begin
         $fatal(1, "tb_pkt[%0d]: monitor record from nowhere", TONES);
       end
-      expected.flags = {4'b0000, expected.flags[FLAG_SATURATED], expected.hdr.win_flags[2:0]};
+      expected.flags = {
+        expected.flags[FLAG_RETUNE],
+        3'b000,
+        expected.flags[FLAG_SATURATED],
+        expected.hdr.win_flags[2:0]
+      };
       if (qmon_rec !== expected) begin
         $fatal(1, "tb_pkt[%0d]: monitor gave %h, expected %h", TONES, qmon_rec, expected);
       end
@@ -314,6 +344,7 @@ module tb_pkt_env
   task automatic model_step();
     rec_t record;
     int unsigned index;
+    int unsigned queued;
 
     if (!rst_n) begin
       if (pending) begin
@@ -336,9 +367,12 @@ module tb_pkt_env
       if (sending) begin
         $fatal(1, "tb_pkt[%0d]: take while records are still sent", TONES);
       end
-      if (taken.size() * FRAME_BEATS > beat_index + OUTPUT_SLACK) begin
-        $fatal(1, "tb_pkt[%0d]: take with %0d beats still queued", TONES,
-               taken.size() * FRAME_BEATS - beat_index);
+      queued = 0;
+      foreach (taken[entry]) begin
+        queued += frame_length[taken[entry]];
+      end
+      if (queued > beat_index + OUTPUT_SLACK) begin
+        $fatal(1, "tb_pkt[%0d]: take with %0d beats still queued", TONES, queued - beat_index);
       end
       taken.push_back(pending_frame);
       pending    = 1'b0;
@@ -381,6 +415,7 @@ module tb_pkt_env
         record.i     = stim_i[index];
         record.q     = stim_q[index];
         record.flags = stim_flags[index];
+        record.offset = stim_offset[index];
         send_tone++;
         if (record.last) begin
           sending = 1'b0;
@@ -497,7 +532,7 @@ module tb_pkt_env
     window_period = WINDOW_PERIOD;
     ready_percent = 50;
     windows_left  = 3;
-    while (!(taken.size() != 0 && beat_index == FRAME_BEATS / 2)) begin
+    while (!(taken.size() != 0 && beat_index == frame_length[taken[0]] / 2)) begin
       @(posedge clk);
     end
     @(negedge clk);
