@@ -30,6 +30,9 @@ module tbx_pkt
   localparam int unsigned BANK_BITS = 2;
   localparam int unsigned BANK_ROWS = FIFO_DEPTH / BANKS;
   localparam int unsigned ROW_BITS = (BANK_ROWS > 1) ? $clog2(BANK_ROWS) : 1;
+  localparam int unsigned RAM_ROWS = BANK_ROWS - 1;
+  localparam int unsigned RAM_ROW_BITS = (RAM_ROWS > 1) ? $clog2(RAM_ROWS) : 1;
+  localparam logic [ROW_BITS-1:0] TOP_ROW = ROW_BITS'(BANK_ROWS - 1);
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_BITS = 2;
   localparam int unsigned PLAIN_RECORD_BYTES = 9;
@@ -179,7 +182,11 @@ module tbx_pkt
   logic                                   rd_inflight_q;
   logic  [   BANK_BITS-1:0]               rd_bank_q;
   logic                                   rd_last_q;
+  logic                                   rd_top_q;
+  logic                                   wr_top;
+  logic                                   rd_top;
   beat_t                                  bank_rdata       [      BANKS];
+  beat_t                                  top_row_q        [      BANKS];
 
   // Output queue and register
   beat_t                                  queue_data_q     [QUEUE_DEPTH];
@@ -417,6 +424,7 @@ module tbx_pkt
       rd_inflight_q   <= 1'b0;
       rd_bank_q       <= '0;
       rd_last_q       <= 1'b0;
+      rd_top_q        <= 1'b0;
     end else begin
       if (wr_valid_q) begin
         wr_slot_q <= slot_next(wr_slot_q);
@@ -432,25 +440,37 @@ module tbx_pkt
       rd_inflight_q <= rd_go;
       rd_bank_q     <= rd_slot_q.bank;
       rd_last_q     <= rd_final;
+      rd_top_q      <= rd_top;
     end
   end
 
   // Store beats in three banks in turn, so that a write and a read rarely meet
+  // The top row of each bank is kept in flops, so that the 257 rows of a bank at 1,024 tones
+  // take one 256-row macro rather than a second one for a single row.
+  assign wr_top = wr_slot_q.row == TOP_ROW;
+  assign rd_top = rd_slot_q.row == TOP_ROW;
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic                write;
-    logic                read;
-    logic [ROW_BITS-1:0] row;
+    logic                    write;
+    logic                    read;
+    logic [RAM_ROW_BITS-1:0] row;
 
     assign write = wr_valid_q && (wr_slot_q.bank == BANK_BITS'(bank));
     assign read  = rd_go && (rd_slot_q.bank == BANK_BITS'(bank));
-    assign row   = write ? wr_slot_q.row : rd_slot_q.row;
+    assign row   = write ? RAM_ROW_BITS'(wr_slot_q.row) : RAM_ROW_BITS'(rd_slot_q.row);
+
+    always_ff @(posedge clk) begin
+      if (write && wr_top) begin
+        top_row_q[bank] <= wr_data_q;
+      end
+    end
 
     tbx_ram_sp #(
-        .DEPTH(BANK_ROWS),
+        .DEPTH(RAM_ROWS),
         .WIDTH(AXIS_BITS)
     ) u_ram (
         .clk  (clk),
-        .en   (write || read),
+        .en   ((write && !wr_top) || (read && !rd_top)),
         .we   (write),
         .addr (row),
         .wdata(wr_data_q),
@@ -458,8 +478,8 @@ module tbx_pkt
     );
   end
 
-  // Check that the longer frame fills the three banks evenly
-  if (BANK_ROWS * BANKS != FIFO_DEPTH) begin : g_bank_check
+  // Check that the longer frame fills the three banks evenly, with a RAM row below the top row
+  if (BANK_ROWS * BANKS != FIFO_DEPTH || BANK_ROWS < 2) begin : g_bank_check
     $error("tbx_pkt: %0d beats do not fill %0d banks", FIFO_DEPTH, BANKS);
   end
 
@@ -485,10 +505,10 @@ module tbx_pkt
 
   // Select by compare, because the bank and queue counts are not powers of two
   always_comb begin
-    read_data = bank_rdata[0];
+    read_data = rd_top_q ? top_row_q[0] : bank_rdata[0];
     for (int unsigned bank = 1; bank < BANKS; bank++) begin
       if (rd_bank_q == BANK_BITS'(bank)) begin
-        read_data = bank_rdata[bank];
+        read_data = rd_top_q ? top_row_q[bank] : bank_rdata[bank];
       end
     end
   end
