@@ -276,9 +276,9 @@ A frame has 2 + 9T/16 + 1 beats (579 at 1,024 tones, 39 at 64). The CRC is the I
    * - 7
      - retune (tone, record format 1 only)
 
-This is record format 0. While the tracking loop is on, frames use record format 1, which is given under Resonance tracking.
+This is record format 0. While the tracking loop is on, frames use record format 1, which is given under Resonance tracking. A frame of record format 0 always carries bit 7 as zero.
 
-The output path holds one frame in its FIFO. A frame is started only when the FIFO has room for all of it, so a started frame always completes. A completed window whose frame has not started when the next window completes is dropped whole and counted, and its sequence number is not sent.
+The output path holds one frame in its FIFO. A frame is started only when every beat of the frame before it has left the FIFO, whatever the formats of the two frames, so a started frame always completes. Up to four beats of the earlier frame can then still wait for ``tready`` in the output register and its queue. A completed window whose frame has not started when the next window completes is dropped whole and counted, and its sequence number is not sent.
 
 PPS alignment
 -------------
@@ -347,9 +347,7 @@ The monitor keeps, for each tone t:
 
 * for I and for Q separately, a mean m (40-bit signed with 8 fraction bits) and a variance v (unsigned integer, at most 2^62),
 * a warm-up count w (8 bits) and a flag count f (8 bits),
-* a fresh bit.
-
-* a re-seed bit.
+* a fresh bit and a re-seed bit.
 
 After reset every tone is fresh and no re-seed bit is set. The other fields of a fresh tone are never used, so they need no reset value.
 
