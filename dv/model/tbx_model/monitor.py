@@ -4,7 +4,9 @@ from dataclasses import dataclass
 GLITCH = 1 << 4
 SUBSTITUTED = 1 << 5
 WARMING_UP = 1 << 6
-UNUSABLE = 0x0F
+RETUNE = 1 << 7
+MONITOR_BITS = GLITCH | SUBSTITUTED | WARMING_UP
+UNUSABLE = 0x8F
 INT32_MIN = -(1 << 31)
 INT32_MAX = (1 << 31) - 1
 MEAN_FRACTION = 8
@@ -96,6 +98,9 @@ class Part:
         self.mean = x << MEAN_FRACTION
         self.variance = 0
 
+    def move(self, x):
+        self.mean = x << MEAN_FRACTION
+
     def error(self, x):
         d = sat32(x - (self.mean >> MEAN_FRACTION))
         return d * d
@@ -109,6 +114,7 @@ class Part:
 class ToneState:
     def __init__(self):
         self.fresh = True
+        self.reseed = False
         self.parts = (Part(), Part())
         self.warmup = 0
         self.flagged = 0
@@ -119,6 +125,13 @@ class ToneState:
         self.warmup = settings.warmup - 1
         self.flagged = 0
         self.fresh = False
+        self.reseed = False
+
+    def reseed_from(self, values):
+        for part, x in zip(self.parts, values):
+            part.move(x)
+        self.flagged = 0
+        self.reseed = False
 
     def update(self, values, errors, settings):
         for part, x, error in zip(self.parts, values, errors):
@@ -137,7 +150,7 @@ class QualityMonitor:
         number of glitch events."""
         out_i = [int(value) for value in values_i]
         out_q = [int(value) for value in values_q]
-        out_flags = [int(value) for value in flags]
+        out_flags = [int(value) & ~MONITOR_BITS for value in flags]
         if not settings.enable:
             self.epoch_valid = False
             return out_i, out_q, out_flags, 0
@@ -146,12 +159,15 @@ class QualityMonitor:
         if not self.epoch_valid or epoch != self.epoch:
             for state in self.state:
                 state.fresh = True
+                state.reseed = False
         self.epoch = epoch
         self.epoch_valid = True
 
         events = 0
         for tone in range(self.tones):
             if out_flags[tone] & UNUSABLE:
+                if out_flags[tone] & RETUNE:
+                    self.state[tone].reseed = True
                 continue
             bits, substitute = self.record(self.state[tone], (out_i[tone], out_q[tone]), settings)
             out_flags[tone] |= bits
@@ -166,6 +182,9 @@ class QualityMonitor:
         if state.fresh:
             state.restart(values, settings)
             return WARMING_UP, None
+        if state.reseed:
+            state.reseed_from(values)
+            return 0, None
         errors = [part.error(x) for part, x in zip(state.parts, values)]
         if state.warmup > 0:
             state.update(values, errors, settings)

@@ -373,3 +373,94 @@ def test_switch_checker_refuses_unparsed_logs(tmp_path):
         raise AssertionError("a last record without its first was accepted")
     except check.CheckError as error:
         print(f"  {error}")
+
+
+# Re-seed after a retune
+RETUNE = 1 << 7
+RESEED_SETTINGS = Settings(enable=True, substitute=True, k=2, mean_shift=1, var_shift=1, warmup=2, restart=0)
+
+
+def settled_monitor():
+    """One tone past its warm-up with m = 26624 and v = 6 (the hand-worked sequence)."""
+    monitor = QualityMonitor(1)
+    feed(monitor, [100, 104, 106, 120, 104], RESEED_SETTINGS)
+    state = monitor.state[0]
+    assert (state.parts[0].mean, state.parts[0].variance, state.warmup, state.flagged) == (26624, 6, 0, 0)
+    return monitor
+
+
+def test_retune_record_is_unusable_and_marks_the_tone():
+    print("monitor: a record with bit 7 passes unchanged and sets the re-seed bit")
+    monitor = settled_monitor()
+    out_i, out_q, flags, events = monitor.frame(1, [9999], [-5], [RETUNE | 0x70], RESEED_SETTINGS)
+    assert (out_i, out_q, flags, events) == ([9999], [-5], [RETUNE], 0)
+    state = monitor.state[0]
+    assert state.reseed and not state.fresh
+    assert (state.parts[0].mean, state.parts[0].variance) == (26624, 6)
+
+    # bit 7 with other unusable bits also marks the tone
+    monitor = settled_monitor()
+    monitor.frame(1, [0], [0], [RETUNE | 4], RESEED_SETTINGS)
+    assert monitor.state[0].reseed
+
+
+def test_reseed_moves_the_mean_and_keeps_the_variance():
+    print("monitor: the next usable record moves m to x x 2^8, keeps v and w, and is not judged")
+    monitor = settled_monitor()
+    state = monitor.state[0]
+    state.flagged = 3
+    monitor.frame(1, [0], [0], [RETUNE], RESEED_SETTINGS)
+
+    # 5000 is far outside k sigma, yet it is neither flagged nor substituted
+    out_i, out_q, flags, events = monitor.frame(1, [5000], [-700], [0], RESEED_SETTINGS)
+    assert (out_i, out_q, flags, events) == ([5000], [-700], [0], 0)
+    assert (state.parts[0].mean, state.parts[0].variance) == (5000 * 256, 6)
+    assert (state.parts[1].mean, state.parts[1].variance) == (-700 * 256, 0)
+    assert (state.warmup, state.flagged, state.reseed, state.fresh) == (0, 0, False, False)
+
+    # the record after it is judged against the moved mean
+    _, _, flags, _ = monitor.frame(1, [5001], [-700], [0], RESEED_SETTINGS)
+    assert flags == [0]
+    _, _, flags, _ = monitor.frame(1, [5100], [-700], [0], RESEED_SETTINGS)
+    assert flags == [GLITCH | SUBSTITUTED]
+
+
+def test_reseed_during_warm_up_keeps_the_count():
+    print("monitor: a re-seed in warm-up leaves w, so the warm-up goes on after it")
+    settings = Settings(enable=True, k=5, mean_shift=2, var_shift=2, warmup=4)
+    monitor = QualityMonitor(1)
+    feed(monitor, [10, 12], settings)
+    assert monitor.state[0].warmup == 2
+    monitor.frame(1, [0], [0], [RETUNE], settings)
+    _, _, flags, _ = monitor.frame(1, [400], [0], [0], settings)
+    assert flags == [0] and monitor.state[0].warmup == 2 and monitor.state[0].parts[0].mean == 400 * 256
+    _, _, flags, _ = monitor.frame(1, [401], [0], [0], settings)
+    assert flags == [WARMING_UP] and monitor.state[0].warmup == 1
+
+
+def test_fresh_wins_over_reseed():
+    print("monitor: a fresh tone starts from its next usable record and its re-seed bit is cleared")
+    monitor = QualityMonitor(1)
+    monitor.frame(1, [0], [0], [RETUNE], RESEED_SETTINGS)
+    assert monitor.state[0].fresh and monitor.state[0].reseed
+    _, _, flags, _ = monitor.frame(1, [50], [0], [0], RESEED_SETTINGS)
+    assert flags == [WARMING_UP] and not monitor.state[0].reseed and not monitor.state[0].fresh
+    assert monitor.state[0].warmup == RESEED_SETTINGS.warmup - 1
+
+
+def test_epoch_restart_clears_reseed():
+    print("monitor: a new epoch clears every re-seed bit, and a disabled frame sets none")
+    monitor = QualityMonitor(2)
+    for _ in range(5):
+        monitor.frame(1, [10, 20], [0, 0], [0, 0], RESEED_SETTINGS)
+    monitor.frame(1, [0, 0], [0, 0], [RETUNE, RETUNE], RESEED_SETTINGS)
+    assert all(state.reseed for state in monitor.state)
+    _, _, flags, _ = monitor.frame(2, [0, 0], [0, 0], [4, 4], RESEED_SETTINGS)
+    assert flags == [4, 4] and not any(state.reseed for state in monitor.state)
+    _, _, flags, _ = monitor.frame(2, [7, 7], [0, 0], [0, 0], RESEED_SETTINGS)
+    assert flags == [WARMING_UP, WARMING_UP]
+
+    # records of a disabled frame leave the state alone, bit 7 included
+    monitor = settled_monitor()
+    out_i, _, flags, _ = monitor.frame(1, [3], [0], [RETUNE | 0x70], Settings(enable=False))
+    assert out_i == [3] and flags == [RETUNE] and not monitor.state[0].reseed
