@@ -178,7 +178,7 @@ Step j (j = 1 to J) is a change whose staging pass reads the active bank, with N
 
 * w' = (w + j x Δ) mod N
 
-in place of w mod N, before the split into wq and wr. The table itself is not changed. Offset, amplitude and enable are staged as they are. With the return action, a last step stages w' = w mod N and carries sweep index 0. A step changes neither N nor the active bank. Its landing increments the epoch like any change, and the windows starting there and later carry its sweep index (j, or 0 for the return step) until the next landing. The sweep index is zero after reset and after the landing of a commit.
+in place of w mod N, before the split into wq and wr. The table itself is not changed. Offset, amplitude and enable are staged as they are. With the return action, a last step stages w' = w mod N and carries sweep index 0. A step changes neither N nor the active bank. Its landing increments the epoch like any change, and the windows starting there and later carry its sweep index (j, or 0 for the return step) until the next landing. The sweep index is zero after reset and after the landing of a commit or of the return to OFF (Resonance tracking below).
 
 The staging pass of step 1 starts at GO and follows the commit rule above (t0 is the cycle in which GO completes). The pass of each later step, and of the return step, starts when the previous step lands. For a landing at index s_L the pass reads tone k in cycle 2 s_L + k and completes in cycle 2 s_L + T + 40, because it starts in the last cycle of channel sample s_L - 1.
 
