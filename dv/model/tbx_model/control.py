@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import monitor
+from . import track
 from .period import joint_period
 from .pps import PPS_PAGE, PPS_REGISTERS, Pps
 from .sweep import SWEEP_REGISTERS, Sweep
@@ -23,14 +24,36 @@ REGISTERS = {
     "ABORTS": 0x090, "FRAMES": 0x094, "SATURATIONS": 0x098,
     "MON_CONTROL": 0x100, "MON_SETTINGS": 0x104, "GLITCHES": 0x108,
 }
+TRACK_REGISTERS = {
+    "TRACK_MODE": 0x200, "TRACK_STATUS": 0x204, "TRACK_SCALE": 0x208, "TRACK_GAIN": 0x20C, "TRACK_BOUND": 0x210,
+    "TRACK_OUTLIER": 0x214, "TRACK_STEP": 0x218, "TRACK_LANDINGS": 0x220, "TRACK_OUTLIERS": 0x224,
+    "TRACK_REACQUIRES": 0x228, "TRACK_BOUND_HITS": 0x22C,
+}
 REGISTERS.update(SWEEP_REGISTERS)
 REGISTERS.update(PPS_REGISTERS)
+REGISTERS.update(TRACK_REGISTERS)
 NAMES = {address: name for name, address in REGISTERS.items()}
 READ_ONLY = {"ID", "CONFIG", "STATUS", "N_ACTIVE", "N_PENDING", "EPOCH", "DC_RE", "DC_IM", "COUNT_LO", "COUNT_HI",
-             "SWEEP_STATUS"}
-COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "DROPS", "ABORTS", "FRAMES", "SATURATIONS", "GLITCHES")
+             "SWEEP_STATUS", "TRACK_STATUS"}
+TRACK_COUNTERS = ("TRACK_LANDINGS", "TRACK_OUTLIERS", "TRACK_REACQUIRES", "TRACK_BOUND_HITS")
+COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "DROPS", "ABORTS", "FRAMES", "SATURATIONS",
+            "GLITCHES") + TRACK_COUNTERS
 TABLE_BASE = 0x8000
 TABLE_BANK_STRIDE = 0x2000
+TRACK_PAGE = range(0x200, 0x280)
+REGION_BASE = 0xC000
+REGION_STRIDE = 16
+TRACK_OFF, TRACK_RUN, TRACK_HOLD = 0, 1, 2
+TRACK_COUNT_MODULUS = 16
+# Cycles from a tracking request to the completion of its pass, beyond T
+TRACK_PASS_LATENCY = 41
+NEVER = 1 << 62
+
+# Register fields of the tracking page, written and read back
+TRACK_FIELDS = {"TRACK_SCALE": 0x1F, "TRACK_GAIN": 0xF, "TRACK_BOUND": 0x3FF, "TRACK_OUTLIER": 0xFFFFFF,
+                "TRACK_STEP": 0xFFFF}
+TRACK_RESETS = {"TRACK_SCALE": 0, "TRACK_GAIN": 2, "TRACK_BOUND": 8, "TRACK_OUTLIER": 0x00080400,
+                "TRACK_STEP": 0x00002001}
 
 ERROR_BITS = {"N_ILLEGAL": 0, "COMMIT_REJECTED": 1, "START_REJECTED": 2, "TABLE_REJECTED": 3,
               "DELAY_REJECTED": 4, "VALUE_REJECTED": 5, "ADDRESS": 6, "SWEEP_REJECTED": 7}
@@ -56,6 +79,7 @@ class Access:
     mask: int = 0xFFFFFFFF
     deferred: str = ""
     reason: str = ""
+    region: tuple = None
 
 
 @dataclass
@@ -71,6 +95,14 @@ class Window:
     sequence: int = -1
     sweep: int = 0
     offset: int = 0
+    track: bool = False
+    count: int = 0
+    land: bool = False
+    clear: bool = False
+    discarded_at: int = -1
+
+    def tag(self):
+        return track.Tag(self.track, self.count, self.land, self.clear)
 
 
 @dataclass
@@ -83,10 +115,11 @@ class ToneParams:
 
 
 class Control:
-    def __init__(self, tones, indices, accesses, pulses=()):
+    def __init__(self, tones, indices, accesses, pulses=(), requests=()):
         self.tones = tones
         self.indices = indices
         self.accesses = sorted(accesses, key=lambda access: access.cycle)
+        self.requests = sorted(requests, key=lambda request: request["cycle"])
         self.period = joint_period()
 
         # Reset register state
@@ -141,6 +174,22 @@ class Control:
         self.sweep = Sweep(self, ToneParams)
         self.pps = Pps(self, pulses)
 
+        # Reset tracking registers and sequencing
+        self.track_mode = TRACK_OFF
+        self.track_registers = dict(TRACK_RESETS)
+        self.track_on = False
+        self.track_held = None
+        self.track_count = 0
+        self.track_change = None
+        self.track_changes = []
+        self.track_landings = []
+        self.track_status_changes = [0]
+        self.mode_changes = [(-1, TRACK_OFF)]
+        self.loop_settings_changes = [(-1, track.Settings())]
+        self.region_accesses = []
+        self.cancels = []
+        self.host_pending = np.zeros(2 * indices + 2, dtype=bool)
+
     # Apply generator events at index g
     def _generator_step(self, g):
         finish = abort = start = False
@@ -186,6 +235,10 @@ class Control:
                 self.landings.append(g)
                 self.status_changes.append(g)
                 incremented = True
+                if pending.get("off"):
+                    self.track_on = False
+                    self.track_status_changes.append(g)
+            tracked = self._track_landing(g, landed)
             self.sweep.on_start(g, landed)
             if self.settings_pending is not None and self.settings_pending <= g:
                 self._land_settings(g)
@@ -196,6 +249,10 @@ class Control:
             window = Window(g, self.n_active, self.delay, self.epoch, incremented, self.lane_params)
             window.sweep = self.sweep.index
             window.offset = self.pps.offset_at(g)
+            window.track = self.track_on
+            window.count = self.track_count
+            window.land = tracked
+            window.clear = landed is not None
             self.windows.append(window)
             self.current = window
 
@@ -213,12 +270,18 @@ class Control:
     def run(self):
         queue = list(self.accesses)
         position = 0
+        asked = 0
         for g in range(self.indices):
             self.pps.enter(g)
             self._generator_step(g)
 
-            # Take each cycle's accesses ahead of its PPS step
+            # Take each cycle's tracking request, then its accesses, ahead of its PPS step
             for cycle in self.pps.cycles_of(g):
+                if cycle < len(self.host_pending):
+                    self.host_pending[cycle] = self.pending is not None
+                while asked < len(self.requests) and self.requests[asked]["cycle"] <= cycle:
+                    self._track_request(self.requests[asked], cycle)
+                    asked += 1
                 while position < len(queue) and queue[position].cycle + 1 <= cycle:
                     access = queue[position]
                     done = access.cycle + 1
@@ -248,7 +311,7 @@ class Control:
             value |= 1 << 3
             value |= int(self.pending["swap"]) << 7
             value |= int(self.pending["new_n"]) << 8
-        if done <= self.stage_busy_until:
+        if done <= self.stage_busy_until or self._track_pass_running(done):
             value |= 1 << 4
         if done < self.tones:
             value |= 1 << 5
@@ -264,6 +327,10 @@ class Control:
 
         if address in PPS_PAGE:
             return self.pps.access(access, done, m)
+        if address in TRACK_PAGE:
+            return self._track_access(access, done, m)
+        if address >= REGION_BASE:
+            return self._region_access(access, done, m)
         if address >= TABLE_BASE:
             return self._table_access(access, done, m)
         name = NAMES.get(address)
@@ -330,6 +397,7 @@ class Control:
                                 "commit": done, "stage_start": stage_start, "complete": complete,
                                 "decision": self.pps.index_of(complete) + COMMAND_LEAD}
                 self.status_changes.append(complete // 2)
+                self._track_cancel(done, m)
         elif name == "N_NEXT":
             value = data
             if value < 1024 or value > 65535 or value % self.period:
@@ -390,6 +458,178 @@ class Control:
         self.settings_landings.append(g)
         self.settings_pending = None
         self.status_changes.append(g)
+        if self.track_held is not None:
+            self.track_on = self.track_held
+            self.track_held = None
+            self.track_status_changes.append(g)
+
+    # Land a tracking change at a window start
+    def _track_landing(self, g, landed):
+        change = self.track_change
+        if change is None or change.get("landing") is not None:
+            return False
+        if g >= change["cancel_from"]:
+            change["outcome"] = "cancelled"
+            self.track_change = None
+            return False
+        if change["decision"] > g:
+            return False
+        if landed is not None:
+            raise ValueError(f"a host change and a tracking change land together at index {g}")
+        self.params.append(change["params"])
+        self.lane_params = len(self.params) - 1
+        self.track_count = (self.track_count + 1) % TRACK_COUNT_MODULUS
+        if self.track_count != change["count"]:
+            raise ValueError(f"tracking landing at index {g} gives count {self.track_count}, the loop expects "
+                             f"{change['count']}")
+        change["landing"] = g
+        change["outcome"] = "landed"
+        self.track_change = None
+        self.track_landings.append(g)
+        self.track_status_changes.append(g)
+        return True
+
+    # Start a tracking pass asked for by the loop
+    def _track_request(self, request, cycle):
+        if cycle != request["cycle"]:
+            raise ValueError(f"tracking request of cycle {request['cycle']} taken in cycle {cycle}")
+        if self.pending is not None:
+            raise ValueError(f"the loop asks for a tracking pass in cycle {cycle} while a host change is pending")
+        if self.track_change is not None:
+            raise ValueError(f"the loop asks for a tracking pass in cycle {cycle} while one is in flight")
+        modulus = self.n_active
+        entries = self.table[self.active_bank]
+        offsets = np.asarray(request["offsets"], dtype=np.int64)
+        params = ToneParams((entries[:, 0] + offsets) % modulus, entries[:, 1].copy(), entries[:, 2].copy(),
+                            entries[:, 3].copy(), modulus)
+        complete = cycle + self.tones + TRACK_PASS_LATENCY
+        change = {"request": cycle, "offsets": offsets, "params": params, "complete": complete,
+                  "pass_end": complete, "decision": self.pps.index_of(complete) + COMMAND_LEAD,
+                  "cancel_from": NEVER, "count": int(request["count"]), "landing": None, "outcome": "pending"}
+        self.track_change = change
+        self.track_changes.append(change)
+        self.status_changes += [cycle // 2, complete // 2]
+        self.track_status_changes += [cycle // 2, complete // 2]
+
+    def _track_pass_running(self, cycle):
+        return any(change["request"] < cycle <= change["pass_end"] for change in self.track_changes)
+
+    # Cancel a tracking change by a commit or the return to OFF
+    def _track_cancel(self, done, m):
+        self.cancels.append(done)
+        change = self.track_change
+        if change is None:
+            return
+        change["cancel_from"] = m + COMMAND_LEAD
+        if change["pass_end"] > done + 1:
+            change["pass_end"] = done + 1
+            self.status_changes.append(m)
+            self.track_status_changes.append(m)
+
+    # Decode the tracking page
+    def _track_access(self, access, done, m):
+        name = NAMES.get(access.address)
+        data = access.data & 0xFFFFFFFF
+        if name not in TRACK_REGISTERS:
+            access.read_data = 0
+            self._reject(access, "ADDRESS")
+            return
+        if not access.write:
+            access.read_data = self._track_read(name, access, done, m)
+            return
+        if name == "TRACK_STATUS":
+            self._reject(access, "ADDRESS")
+        elif name == "TRACK_MODE":
+            self._track_mode_write(access, data & 3, done, m)
+        elif name in TRACK_COUNTERS:
+            self.counter_clears[name].append(done)
+        elif name == "TRACK_STEP" and data & 0xFF == 0:
+            self._reject(access, "VALUE_REJECTED")
+        else:
+            self.track_registers[name] = data & TRACK_FIELDS[name]
+            registers = self.track_registers
+            settings = track.Settings.from_registers(registers["TRACK_SCALE"], registers["TRACK_GAIN"],
+                                                     registers["TRACK_BOUND"], registers["TRACK_OUTLIER"],
+                                                     registers["TRACK_STEP"])
+            self.loop_settings_changes.append((done, settings))
+
+    def _track_mode_write(self, access, mode, done, m):
+        pending = self.pending
+        returning = pending is not None and pending.get("off")
+        if mode == 3:
+            self._reject(access, "VALUE_REJECTED")
+        elif mode != TRACK_OFF and self.sweep.running:
+            self._reject(access, "SWEEP_REJECTED")
+        elif mode == TRACK_OFF and self.track_on and pending is not None:
+            self._reject(access, "COMMIT_REJECTED")
+        elif mode != TRACK_OFF and returning:
+            self._reject(access, "COMMIT_REJECTED")
+        else:
+            self.track_mode = mode
+            self.mode_changes.append((done, mode))
+            if mode == TRACK_OFF and self.track_on:
+                self._return_to_off(done, m)
+            elif mode == TRACK_OFF:
+                if self.track_held is not None:
+                    self.track_held = False
+            elif not self.track_on:
+                # Turning the loop on is a setting, held while the engine runs
+                if self.state == IDLE and self.settings_pending is None:
+                    self.track_on = True
+                    self.track_status_changes.append(m)
+                else:
+                    self.track_held = True
+                    self._settings_write(m)
+
+    # Return to OFF: a change that stages the table words
+    def _return_to_off(self, done, m):
+        modulus = self.n_active
+        entries = self.table[self.active_bank]
+        params = ToneParams(entries[:, 0] % modulus, entries[:, 1].copy(), entries[:, 2].copy(), entries[:, 3].copy(),
+                            modulus)
+        stage_start = max(done + 1, self.tones)
+        complete = stage_start + self.tones + 40
+        self.stage_busy_until = complete
+        self.n_pending = self.n_active
+        self.pending = {"swap": False, "new_n": False, "off": True, "modulus": modulus, "params": params,
+                        "commit": done, "stage_start": stage_start, "complete": complete,
+                        "decision": self.pps.index_of(complete) + COMMAND_LEAD}
+        self.status_changes += [m, complete // 2]
+        self.track_status_changes += [m, complete // 2]
+        self._track_cancel(done, m)
+
+    def _track_read(self, name, access, done, m):
+        if name == "TRACK_MODE":
+            return self.track_mode
+        if name in TRACK_FIELDS:
+            return self.track_registers[name]
+        if name == "TRACK_STATUS":
+            pending = self.pending
+            value = int(self.track_on) | (int(pending is not None and bool(pending.get("off"))) << 2)
+            value |= int(self._track_pass_running(done)) << 3
+            if self._near(self.track_status_changes, m):
+                access.mask &= ~0xD
+                access.reason = "tracking status changes nearby"
+            access.deferred = "TRACK_STATUS"
+            return value
+        access.deferred = name
+        return 0
+
+    # Per-tone region: eta and enable are written, every word is read after the loop has run
+    def _region_access(self, access, done, m):
+        offset = access.address - REGION_BASE
+        tone, within = divmod(offset, REGION_STRIDE)
+        if tone >= self.tones or within % 4:
+            access.read_data = 0
+            self._reject(access, "ADDRESS")
+            return
+        word = within // 4
+        access.region = (tone, word)
+        self.region_accesses.append(access)
+        if access.write and word >= track.WORD_OFFSET:
+            self._reject(access, "ADDRESS")
+        elif not access.write:
+            access.deferred = "REGION"
 
     def _read(self, name, access, done, m):
         if name == "ID":

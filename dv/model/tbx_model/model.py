@@ -3,9 +3,10 @@ import struct
 
 import numpy as np
 
-from . import datapath
+from . import datapath, track
 from .control import COUNTERS, Control
 from .fixed import cordic_lut, crc32, load_prototype
+from .loop_run import COUNTED, TRACK_LEAD, LoopRun, first_difference
 from .monitor import QualityMonitor, candidate_settings, observed_writes, open_frame_text
 from .noise import converter_noise, glitch_samples, tone_glitches
 
@@ -13,6 +14,11 @@ INT32_MIN = -(1 << 31)
 INT32_MAX = (1 << 31) - 1
 FLAG_SETTLE = 36
 CLIP_LEAD = 40
+MAX_LOOP_RUNS = 400
+# Output path bracket: the late timing starts a frame this many cycles after it can be read
+OUTPUT_LATE = 96
+# Monitor settings are taken as unknown for a frame from this many cycles before it can be read
+MONITOR_SLACK = 4
 
 
 def demodulate(control, window, y_re, y_im, chunk=datapath.CHUNK):
@@ -70,12 +76,17 @@ def saturating_sums(control, window, y_re, y_im, tones_hit):
     return acc_i, acc_q, hit
 
 
-def frame_bytes(sequence, window, tones, flags, values_i, values_q, saturated, monitor_flags=0):
-    header = struct.pack("<IIQHHBBH8x", sequence & 0xFFFFFFFF, window.epoch & 0xFFFFFFFF,
-                         (8 * (window.start + window.offset)) & 0xFFFFFFFFFFFFFFFF,
+def frame_bytes(sequence, window, tones, flags, values_i, values_q, saturated, monitor_flags=0, offsets=None,
+                retune=None):
+    timestamp = (8 * (window.start + window.offset)) & 0xFFFFFFFFFFFFFFFF
+    tone_flags = flags | (np.asarray(saturated).astype(np.int64) << 3) | monitor_flags
+    if window.track:
+        tone_flags = tone_flags | (np.asarray(retune).astype(np.int64) << 7)
+        return track.frame_bytes_tracked(sequence, window.epoch, timestamp, window.length, flags, window.sweep,
+                                         values_i, values_q, tone_flags, offsets)
+    header = struct.pack("<IIQHHBBH8x", sequence & 0xFFFFFFFF, window.epoch & 0xFFFFFFFF, timestamp,
                          window.length, tones, flags, 0, window.sweep & 0xFFFF)
     body = bytearray(header)
-    tone_flags = flags | (saturated.astype(np.int64) << 3) | monitor_flags
     records = np.zeros((tones, 9), dtype=np.uint8)
     records[:, 0:4] = np.asarray(values_i, dtype="<i4").view(np.uint8).reshape(tones, 4)
     records[:, 4:8] = np.asarray(values_q, dtype="<i4").view(np.uint8).reshape(tones, 4)
@@ -84,6 +95,20 @@ def frame_bytes(sequence, window, tones, flags, values_i, values_q, saturated, m
     body += bytes(12)
     body += struct.pack("<I", crc32(body))
     return bytes(body)
+
+
+def frame_beats(tones, tracked):
+    return 3 + (3 * tones // 4 if tracked else 9 * tones // 16)
+
+
+def clear_outcome(access):
+    """Forget what an earlier run of the block made of a transfer."""
+    access.error = 0
+    access.read_data = 0
+    access.mask = 0xFFFFFFFF
+    access.deferred = ""
+    access.reason = ""
+    access.region = None
 
 
 def window_flags(first, end, first_of_epoch, next_start, analysis_over, clip_demod, abort_demod):
@@ -130,13 +155,45 @@ class BlockModel:
         self.converter = converter
         self.ready = ready
         self.progress = progress or (lambda text: None)
+        self.accesses = accesses
+        self.pulses = pps
         self.control = Control(tones, self.indices, accesses, pps)
         if noise is None:
             noise = converter_noise(cycles, converter, seed)
         self.noise = noise
 
     def run(self):
+        """Run the block with a list of tracking requests, run the loop over the windows, and run again
+        from the first request that the loop asks for differently, until the two lists agree."""
         say = self.progress
+        requests = []
+        for attempt in range(1, MAX_LOOP_RUNS + 1):
+            self._run_once(requests, say if attempt == 1 else None)
+            asked = self.loop_run.requests
+            first = first_difference(requests, asked)
+            if first is None:
+                break
+            requests = asked[:first + 1]
+            say(f"tracking: run {attempt} asks for {len(asked)} passes, the first {first} as assumed; running again")
+        else:
+            raise ValueError(f"the tracking requests did not settle in {MAX_LOOP_RUNS} runs")
+        if requests:
+            say(f"tracking: {len(requests)} passes, {len(self.control.track_landings)} landings, "
+                f"settled in {attempt} runs")
+        self._build_frames()
+        self._truth()
+        self._frames_out()
+        self._monitor()
+        self._counters()
+        self._resolve_reads()
+        return self
+
+    def _run_once(self, requests, say):
+        quiet = say is None
+        say = say or (lambda text: None)
+        for access in self.accesses:
+            clear_outcome(access)
+        self.control = Control(self.tones, self.indices, self.accesses, self.pulses, requests)
         control = self.control.run()
         say(f"control: {len(control.windows)} window starts, {len(control.landings)} landings")
         prototype = load_prototype()
@@ -144,7 +201,7 @@ class BlockModel:
 
         # Run the excitation path
         pps = control.pps
-        x_re, x_im, csum_clip = datapath.channel_sums(control, say)
+        x_re, x_im, csum_clip = datapath.channel_sums(control, None if quiet else say)
         y_re, y_im, synth_clip, v_clip = datapath.synthesis(x_re, x_im, prototype, offsets=pps.offsets(control.indices))
         csum_clip &= control.window_of >= 0
         self.raw_csum_clip, self.raw_synth_clip = csum_clip.copy(), synth_clip.copy()
@@ -197,13 +254,8 @@ class BlockModel:
         say(f"analysis: {int((self.over_cycles < self.cycles).sum())} over-range cycles")
 
         self._sideband()
-        self._windows()
-        self._truth()
-        self._frames_out()
-        self._monitor()
-        self._counters()
-        self._resolve_reads()
-        return self
+        self._windows(say)
+        self.loop_run = LoopRun(self, requests).run()
 
     def _extend(self, values, samples):
         out = np.zeros(samples, dtype=values.dtype)
@@ -226,9 +278,8 @@ class BlockModel:
         self.abort_demod[target[control.sideband_abort]] = True
         control.pps.mask_sideband(self.clip_demod, self.abort_demod)
 
-    def _windows(self):
+    def _windows(self, say):
         control = self.control
-        say = self.progress
         self.completed = []
         sequence = 0
         for number, window in enumerate(control.windows):
@@ -243,18 +294,31 @@ class BlockModel:
             values_i, values_q, saturated = demodulate(control, window, self.analysis_re, self.analysis_im)
             following = control.windows[number + 1] if number + 1 < len(control.windows) else None
             next_start = None
+            after_land = False
             if following is not None and following.start == window.end:
                 next_start = following.first
+                after_land = following.land
             flags = window_flags(first, end, window.first, next_start, self.analysis_over, self.clip_demod,
                                  self.abort_demod)
             flags |= control.pps.open_flags(end)
+            drain = control.pps.cycle_of(end + FLAG_SETTLE)
             self.completed.append({"window": window, "first": first, "end": end, "flags": flags,
-                                   "i": values_i, "q": values_q, "saturated": saturated,
-                                   "frame": frame_bytes(window.sequence, window, self.tones, flags,
-                                                        values_i, values_q, saturated)})
+                                   "i": values_i, "q": values_q, "saturated": saturated, "after_land": after_land,
+                                   "drain": drain, "request": drain + self.tones // 2 + TRACK_LEAD,
+                                   "offsets": np.zeros(self.tones, dtype=np.int64),
+                                   "retune": np.zeros(self.tones, dtype=bool)})
             if len(self.completed) % 16 == 0:
                 say(f"demodulator: {len(self.completed)} windows")
         say(f"demodulator: {len(self.completed)} completed windows")
+
+    def _build_frames(self):
+        for entry in self.completed:
+            entry["frame"] = self._frame(entry)
+
+    def _frame(self, entry, monitor_flags=0):
+        window = entry["window"]
+        return frame_bytes(window.sequence, window, self.tones, entry["flags"], entry["i"], entry["q"],
+                           entry["saturated"], monitor_flags, entry["offsets"], entry["retune"])
 
     # Compute physical truth without the flag rules
     def _lags(self, first=None, end=None):
@@ -317,12 +381,13 @@ class BlockModel:
     # Model the output FIFO and drops
     def _frames_out(self):
         """Bracket the output path between an early and a late timing. A frame is sent or dropped for
-        certain only when both agree."""
-        beats = 3 + 9 * self.tones // 16
+        certain only when both agree. The early timing starts a frame as soon as it can be read and drops it
+        when the next window finishes, the late one starts it 96 cycles later, writes one tone a cycle, and
+        drops it only 96 cycles after the next frame can be read."""
         ready = self.ready if self.ready is not None else np.ones(self.cycles, dtype=bool)
         ready_cycles = np.nonzero(ready)[0]
-        early = self._drain(ready_cycles, beats, start_delay=2, fill_cycles=beats, drop_delay=0)
-        late = self._drain(ready_cycles, beats, start_delay=96, fill_cycles=self.tones + 96, drop_delay=96)
+        early = self._output(ready_cycles, late=False)
+        late = self._output(ready_cycles, late=True)
         for entry, (early_state, early_done), (late_state, late_done) in zip(self.completed, early, late):
             if early_state == late_state == "sent" and min(early_done, late_done) >= 0 \
                     and 2 * entry["end"] + 4000 <= self.cycles:
@@ -333,19 +398,24 @@ class BlockModel:
                 entry["output"] = "uncertain"
             entry["monitor_by"] = late_done if late_done >= 0 else self.cycles
 
-    def _drain(self, ready_cycles, beats, start_delay, fill_cycles, drop_delay):
+    def _output(self, ready_cycles, late):
         results = []
         free_at = 0
         entries = self.completed
+        delay = OUTPUT_LATE if late else 0
         for number, entry in enumerate(entries):
-            start = max(2 * (entry["end"] + FLAG_SETTLE) + start_delay, free_at)
-            if number + 1 < len(entries) and start > 2 * entries[number + 1]["end"] + drop_delay:
-                results.append(("dropped", start))
-                continue
+            beats = frame_beats(self.tones, entry["window"].track)
+            start = max(entry["request"] + 1 + delay, free_at)
+            if number + 1 < len(entries):
+                following = entries[number + 1]
+                deadline = following["request"] + 1 + delay if late else 2 * following["end"]
+                if start > deadline:
+                    results.append(("dropped", start))
+                    continue
             position = np.searchsorted(ready_cycles, start)
             last = position + beats - 1
             last_ready = int(ready_cycles[last]) if last < len(ready_cycles) else 1 << 60
-            done = max(last_ready, start + fill_cycles)
+            done = max(last_ready, start + (self.tones + OUTPUT_LATE if late else beats))
             free_at = done + 1
             results.append(("sent", done if done < self.cycles else -1))
         return results
@@ -363,9 +433,9 @@ class BlockModel:
             if entry["output"] == "dropped":
                 continue
             window = entry["window"]
-            low = 2 * (entry["end"] + FLAG_SETTLE) - 4
+            low = entry["request"] + 1 - MONITOR_SLACK
             high = entry["monitor_by"]
-            flags = entry["flags"] | (entry["saturated"].astype(np.int64) << 3)
+            flags = entry["flags"] | (entry["saturated"].astype(np.int64) << 3) | (entry["retune"].astype(np.int64) << 7)
 
             # Leave the records to the run from the first frame that an observed write may reach
             if observed:
@@ -373,6 +443,9 @@ class BlockModel:
                 if len(candidates) > 1 or unknown_after is not None:
                     self.monitor_open_from = min(self.monitor_open_from, low)
                 if self.monitor_open_from <= low:
+                    if window.track:
+                        raise ValueError(f"frame {window.sequence} has record format 1, whose records the model "
+                                         f"cannot leave open for an observed monitor write")
                     entry["frame_text"] = open_frame_text(entry["frame"], flags, candidates)
                     continue
             settings = monitor_settings(self.control.monitor_changes, low, high, window.sequence)
@@ -388,46 +461,56 @@ class BlockModel:
             entry["q"] = np.array(values_q, dtype=np.int64)
             entry["monitor_flags"] = np.array(merged, dtype=np.int64) & 0x70
             entry["glitches"] = events
-            entry["frame"] = frame_bytes(window.sequence, window, self.tones, entry["flags"], entry["i"], entry["q"],
-                                         entry["saturated"], entry["monitor_flags"])
+            entry["frame"] = self._frame(entry, entry["monitor_flags"])
             self.glitch_spans.append((low, high + self.tones + 10, events))
 
     def _counters(self):
+        """Every counted event as the span of cycles in which it can be counted."""
         control = self.control
         events = {name: [] for name in COUNTERS}
         pps = control.pps
         self.dropped_clips = {}
         for name, marks, kind in (("CSUM_CLIPS", self.raw_csum_clip, "csum"),
                                   ("SYNTH_CLIPS", self.raw_synth_clip, "synth")):
-            events[name], self.dropped_clips[name] = pps.clip_events(marks, kind)
-        events["OVERRANGES"] = (self.over_cycles + 8).tolist()
+            counted, self.dropped_clips[name] = pps.clip_events(marks, kind)
+            events[name] = [(cycle, cycle) for cycle in counted]
+        events["OVERRANGES"] = [(cycle, cycle) for cycle in (self.over_cycles + 8).tolist()]
         for window in control.windows:
             if window.kind == "abort":
-                events["ABORTS"].append(2 * (window.end + window.delay))
-        events["ABORTS"] += control.pps.discards
+                events["ABORTS"].append((2 * (window.end + window.delay),) * 2)
+        events["ABORTS"] += [(cycle, cycle) for cycle in control.pps.discards]
         for entry in self.completed:
             if entry["saturated"].any():
-                events["SATURATIONS"].append(2 * entry["end"])
+                events["SATURATIONS"].append((2 * entry["end"], entry["request"]))
         for low, _, count in self.glitch_spans:
-            events["GLITCHES"] += [low] * count
+            events["GLITCHES"] += [(low, low)] * count
+        events["TRACK_LANDINGS"] = [(pps.cycle_of(g),) * 2 for g in control.track_landings]
+        for name in COUNTED:
+            events[name] = list(self.loop_run.events[name])
 
         # Count a drop when the next window completes, and leave reads after an open outcome unchecked.
         self.drops_open_from = 1 << 62
         for entry, following in zip(self.completed, self.completed[1:] + [None]):
-            decided = 2 * following["end"] if following is not None else 1 << 62
+            if following is not None:
+                decided = (2 * following["end"], following["request"] + 1 + OUTPUT_LATE)
+            else:
+                decided = (1 << 62, 1 << 62)
             if entry["output"] == "dropped":
                 events["DROPS"].append(decided)
             elif entry["output"] == "uncertain" and following is not None:
-                self.drops_open_from = min(self.drops_open_from, decided)
-        self.counter_events = {name: np.array(sorted(values), dtype=np.int64) for name, values in events.items()}
+                self.drops_open_from = min(self.drops_open_from, decided[0])
+        self.counter_spans = {name: np.array(sorted(values), dtype=np.int64).reshape(-1, 2)
+                              for name, values in events.items()}
+        self.counter_events = {name: spans[:, 0] for name, spans in self.counter_spans.items()}
 
     def counter_value(self, name, cycle, guard=100):
         """Events counted by the read completing in cycle, and whether the value is certain."""
-        events = self.counter_events.get(name, np.zeros(0, dtype=np.int64))
+        spans = self.counter_spans.get(name, np.zeros((0, 2), dtype=np.int64))
+        first, last = spans[:, 0], spans[:, 1]
         clears = [c for c in self.control.counter_clears[name] if c < cycle]
         start = max(clears) if clears else -1
         edges = [start, cycle] if start >= 0 else [cycle]
-        certain = not any(np.any(np.abs(events - edge) <= guard) for edge in edges)
+        certain = not any(np.any((first - guard <= edge) & (edge <= last + guard)) for edge in edges)
         if name == "GLITCHES":
             certain = certain and not any(count and low - guard <= edge <= high + guard
                                           for low, high, count in self.glitch_spans for edge in edges)
@@ -435,7 +518,7 @@ class BlockModel:
             certain = False
         if name == "GLITCHES" and cycle + guard >= self.monitor_open_from:
             certain = False
-        count = int(((events > start) & (events <= cycle)).sum())
+        count = int(((first > start) & (last <= cycle)).sum())
         return min(count, 0xFFFFFFFF), certain
 
     def _resolve_reads(self):
@@ -453,6 +536,16 @@ class BlockModel:
                 if not certain:
                     access.mask = 0
                     access.reason = "counter event nearby"
+            elif name == "REGION":
+                access.read_data = self.loop_run.reads[id(access)]
+                if not self.loop_run.certain[id(access)]:
+                    access.mask = 0
+                    access.reason = "the loop takes a window while the access may wait"
+            elif name == "TRACK_STATUS":
+                access.read_data |= self.loop_run.reads[id(access)]
+                if not self.loop_run.certain[id(access)]:
+                    access.mask &= ~2
+                    access.reason = "the loop changes nearby"
             elif name in ("DC_RE", "DC_IM"):
                 m = self.control.pps.index_of(access.cycle + 1)
                 values = self.dc_re if name == "DC_RE" else self.dc_im

@@ -367,11 +367,15 @@ class Pps:
                 window.kind = "discard"
                 count += 1
                 self.discards.append(take["load_cycle"] + count)
+                window.discarded_at = take["load_cycle"] + count
 
         # Move a pending change whose staging completes after the load onto the new scale
         pending = control.pending
         if pending is not None and pending.get("complete", -1) >= take["load_cycle"] - 2:
             pending["decision"] = self.index_of(pending["complete"]) + 4
+        change = control.track_change
+        if change is not None and change["complete"] >= take["load_cycle"] - 2:
+            change["decision"] = self.index_of(change["complete"]) + 4
 
     # Apply the load to the sideband and the flags
     def mask_sideband(self, *arrays):

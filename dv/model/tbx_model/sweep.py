@@ -52,7 +52,8 @@ class Sweep:
             if go and stop:
                 control._reject(access, "VALUE_REJECTED")
             elif go:
-                if self.running or control.pending is not None or control.state != RUNNING:
+                if self.running or control.pending is not None or control.state != RUNNING or control.track_mode \
+                        or control.track_on:
                     control._reject(access, "SWEEP_REJECTED")
                 else:
                     self.go(done, m)

@@ -339,7 +339,7 @@ def test_open_frames_in_the_block_model():
         return BlockModel(case["tones"], case["cycles"], case["accesses"], case["converter"], progress=None).run()
 
     entry = run([]).completed[3]
-    inside = 2 * (entry["end"] + 36) + 10
+    inside = entry["request"] + 10
     write = {"cycle": inside, "write": "MON_CONTROL", "data": 1}
     try:
         run([write])
