@@ -11,7 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tbx_model import BlockModel, joint_period  # noqa: E402
-from tbx_model.case import load_case  # noqa: E402
+from tbx_model.case import expand_tracking, load_case  # noqa: E402
 from tbx_model.channel_gain import CENTRE, measured_gains  # noqa: E402
 from tbx_model.control import NAMES, REGISTERS, Access  # noqa: E402
 from tbx_model.noise import ready_pattern  # noqa: E402
@@ -107,11 +107,75 @@ def write_converter_check(out_dir, model, cycles):
     write_noise(os.path.join(out_dir, "adc.txt"), (model.adc_re, model.adc_im, model.adc_ovr), cycles)
 
 
+# Report and check what the loop did
+def tracking_report(case, model):
+    control = model.control
+    loop_run = model.loop_run
+    tracked = [entry for entry in model.completed if entry["window"].track]
+    lines = [f"tracking passes asked for at cycle: {' '.join(str(r['cycle']) for r in loop_run.requests) or 'none'}",
+             f"tracking landings at generator index: {' '.join(map(str, control.track_landings)) or 'none'}",
+             f"frames of record format 1: {len(tracked)} of {len(model.completed)}"]
+    spec = case.get("tracking") or {}
+    plants = {plant.tone: plant for plant in model.plants if plant.tone >= 0}
+    problems = []
+
+    # Worst distance between each plant's resonance and its tone
+    follow = spec.get("follow")
+    if follow:
+        first = int(follow["from"])
+        for tone, plant in sorted(plants.items()):
+            distances = []
+            for entry in tracked:
+                window = entry["window"]
+                if 2 * window.start < first:
+                    continue
+                middle = 2 * window.start + window.length
+                resonance = [offset for cycle, offset in plant.offsets if cycle <= middle][-1]
+                distances.append(abs(resonance - int(entry["offsets"][tone])))
+            if not distances:
+                problems.append(f"tone {tone}: no window of record format 1 from cycle {first}")
+                continue
+            worst = max(distances)
+            lines.append(f"tone {tone}: worst distance to its resonance {worst:.3f} bins over {len(distances)} "
+                         f"windows from cycle {first}")
+            if worst > float(follow["limit"]):
+                problems.append(f"tone {tone} strays {worst:.3f} bins from its resonance, more than "
+                                f"{follow['limit']}")
+
+    # Tones that must not move
+    still = spec.get("still")
+    if still:
+        first = int(still["from"])
+        for tone in still["tones"]:
+            offsets = [int(entry["offsets"][tone]) for entry in tracked if 2 * entry["window"].start >= first]
+            moves = sum(1 for before, after in zip(offsets, offsets[1:]) if before != after)
+            lines.append(f"tone {tone}: {moves} moves over {len(offsets)} windows from cycle {first}")
+            if moves or len(offsets) < int(still["windows"]):
+                problems.append(f"tone {tone} moves {moves} times over {len(offsets)} windows from cycle {first}, "
+                                f"expected none over at least {still['windows']}")
+
+    # Offsets of the last frame
+    final = spec.get("final")
+    if final:
+        last = tracked[-1] if tracked else None
+        for tone, expected in final.items():
+            seen = int(last["offsets"][int(tone)]) if last is not None else None
+            lines.append(f"tone {tone}: offset {seen} in the last frame of record format 1, expected {expected}")
+            if seen != int(expected):
+                problems.append(f"tone {tone} ends at offset {seen}, expected {expected}")
+    if problems:
+        raise CaseError("the loop does not do what the case states:\n  " + "\n  ".join(problems))
+    return lines
+
+
 def generate(case_path, out_dir, quiet=False):
     say = (lambda text: None) if quiet else (lambda text: print(text, flush=True))
     began = time.time()
     case = load_case(case_path)
     tones, cycles = case["tones"], case["cycles"]
+    etas, shift = expand_tracking(case, progress=None)
+    for tone, eta in sorted(etas.items()):
+        say(f"tracking: tone {tone} eta ({eta[0]}, {eta[1]}) with scale shift {shift}")
     accesses = case["accesses"]
     say(f"case {os.path.basename(case_path)}: {tones} tones, {cycles} cycles, {len(accesses)} transfers")
 
@@ -224,7 +288,7 @@ def generate(case_path, out_dir, quiet=False):
         f"unchecked reads: {sum(1 for access in model.control.accesses if not access.write and access.mask == 0)}",
         f"counter loads at cycle: {' '.join(str(load['cycle']) for load in model.control.pps.loads) or 'none'}",
         f"old DAC samples held at zero after a load: {model.transient_samples}",
-    ]
+    ] + tracking_report(case, model)
     with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     for line in lines[2:]:

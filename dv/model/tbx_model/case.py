@@ -4,10 +4,13 @@ import json
 import numpy as np
 
 from .channel_gain import channel_taps
-from .control import REGISTERS, TABLE_BANK_STRIDE, TABLE_BASE, Access, N_RESET
+from .control import REGION_BASE, REGION_STRIDE, REGISTERS, TABLE_BANK_STRIDE, TABLE_BASE, Access, N_RESET
 from .pps import expand_pulses
 
 TABLE_WRITE_SPACING = 8
+REGION_WORDS = {"TRACK_ETA": 0, "TRACK_ENABLE": 1, "TRACK_OFFSET": 2, "TRACK_ESTIMATE": 3}
+# Cycles between the per-tone writes of a tracking setup, enough for a region access that does not wait
+REGION_WRITE_SPACING = 8
 DEFAULT_CONVERTER = {"delay": 0, "gain_re": 16384, "gain_im": 16384, "noise_sigma": 0.0,
                      "glitches": [], "overloads": []}
 
@@ -19,10 +22,19 @@ def number(value):
 
 
 def address_of(op, key):
+    """A register name, a per-tone word as NAME:tone (TRACK_ETA:5), or a number."""
     target = op[key]
-    if isinstance(target, str) and target.upper() in REGISTERS:
-        return REGISTERS[target.upper()]
+    if isinstance(target, str):
+        name, _, tone = target.upper().partition(":")
+        if tone and name in REGION_WORDS:
+            return region_address(number(tone), REGION_WORDS[name])
+        if name in REGISTERS:
+            return REGISTERS[name]
     return number(target)
+
+
+def region_address(tone, word):
+    return REGION_BASE + REGION_STRIDE * tone + 4 * word
 
 
 def table_address(bank, tone, word=0):
@@ -196,4 +208,42 @@ def prepare_case(case):
             raise ValueError(f"operation {index} has no write, read or table field")
     return {"tones": tones, "cycles": cycles, "seed": seed, "converter": converter, "accesses": accesses,
             "ready": case.get("ready", {"percent": 100}), "description": case.get("description", ""),
-            "counter_reads": case.get("counter_reads", True), "pps": expand_pulses(case.get("pps"), seed)}
+            "counter_reads": case.get("counter_reads", True), "pps": expand_pulses(case.get("pps"), seed),
+            "tracking": case.get("tracking")}
+
+
+# Write the loop's setup from the case's tracking object
+def expand_tracking(case, progress=None):
+    """Add the writes of the case's tracking object: TRACK_SCALE, then eta and the enable of every listed
+    tone. eta is given per tone, or calibrated for the tone of every plant with calibrate_case, which runs
+    the case without plants, noise or loop writes. Returns the etas and the scale shift."""
+    spec = case.get("tracking")
+    if not spec:
+        return {}, None
+    plants = case["converter"].get("plants", [])
+    listed = spec.get("tones", [plant["tone"] for plant in plants if "tone" in plant])
+    etas = {int(tone): (number(value[0]), number(value[1])) for tone, value in spec.get("eta", {}).items()}
+    shift = spec.get("scale")
+    if spec.get("calibrate"):
+        from .plant import calibrate_case
+        calibrated, used = calibrate_case(case, shift=None if shift is None else int(shift), progress=progress)
+        for tone, eta in calibrated.items():
+            etas.setdefault(tone, eta)
+        shift = used
+    cycle = int(spec["cycle"])
+    accesses = []
+    if shift is not None:
+        accesses.append(Access(cycle, True, REGISTERS["TRACK_SCALE"], int(shift), {"tracking": "scale"}))
+        cycle += REGION_WRITE_SPACING
+    for tone in listed:
+        tone = int(tone)
+        if tone not in etas:
+            raise ValueError(f"tracking: no eta for tone {tone}")
+        eta_re, eta_im = etas[tone]
+        word = (eta_re & 0xFFFF) | ((eta_im & 0xFFFF) << 16)
+        accesses.append(Access(cycle, True, region_address(tone, 0), word, {"tracking": tone}))
+        accesses.append(Access(cycle + REGION_WRITE_SPACING, True, region_address(tone, 1),
+                               int(spec.get("enable", 1)), {"tracking": tone}))
+        cycle += 2 * REGION_WRITE_SPACING
+    case["accesses"] = case["accesses"] + accesses
+    return etas, shift
