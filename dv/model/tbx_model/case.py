@@ -218,7 +218,7 @@ def expand_tracking(case, progress=None):
     tone. eta is given per tone, or calibrated for the tone of every plant with calibrate_case, which runs
     the case without plants, noise or loop writes. Returns the etas and the scale shift."""
     spec = case.get("tracking")
-    if not spec:
+    if not spec or "cycle" not in spec:
         return {}, None
     plants = case["converter"].get("plants", [])
     listed = spec.get("tones", [plant["tone"] for plant in plants if "tone" in plant])

@@ -29,6 +29,7 @@ class LoopRun:
         self.requests = []
         self.events = {name: [] for name in COUNTED}
         self.changes = []
+        self.flight_changes = []
         self.reads = {}
 
     def run(self):
@@ -36,9 +37,10 @@ class LoopRun:
         self._region_timing()
         self._check_table_waits()
         for cycle, _, kind, item in self._timeline():
-            if kind == "cancel":
+            if kind == "cancel" and self.loop.in_flight:
                 self.loop.cancel()
                 self.changes.append((cycle, cycle))
+                self.flight_changes.append((cycle, cycle))
             elif kind == "write":
                 tone, word = item.region
                 self.loop.region_write(tone, word, item.data & 0xFFFFFFFF)
@@ -155,6 +157,8 @@ class LoopRun:
                                   "window": window.start})
         if result.request or result.landed or result.cleared or result.measured:
             self.changes.append((drain, request))
+        if result.request or result.landed or result.cleared:
+            self.flight_changes.append((drain, request))
 
     def _discard(self, cycle, window):
         cleared, landed = self.loop.discard(window.tag())
@@ -163,6 +167,7 @@ class LoopRun:
                              f"does not expect")
         if cleared or landed:
             self.changes.append((cycle, cycle))
+            self.flight_changes.append((cycle, cycle))
 
     def _held(self, cycle):
         pending = self.control.host_pending
@@ -192,7 +197,7 @@ class LoopRun:
                 continue
             done = access.cycle + 1
             self.certain[id(access)] = not any(first - STATUS_GUARD <= done <= last + STATUS_GUARD
-                                               for first, last in self.changes)
+                                               for first, last in self.flight_changes)
 
 
 def value_at(changes, cycle, default):
