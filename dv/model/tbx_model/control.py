@@ -183,7 +183,7 @@ class Control:
         self.track_change = None
         self.track_changes = []
         self.track_landings = []
-        self.track_status_changes = [0]
+        self.track_status_changes = []
         self.mode_changes = [(-1, TRACK_OFF)]
         self.loop_settings_changes = [(-1, track.Settings())]
         self.region_accesses = []
@@ -692,6 +692,7 @@ class Control:
             self._reject(access, "ADDRESS")
             return
         word = word_offset // 4
+        access.active_bank = bank == self.active_bank
         if not access.write:
             entry = self.table[bank, tone]
             if word == 0:

@@ -83,12 +83,13 @@ class LoopRun:
                                  f"{access.cycle} may still wait (up to cycle {high})")
 
     def _check_table_waits(self):
-        """The model does not delay a table access that meets a tracking pass, so no case may place one there."""
+        """The model does not delay an access to the active bank that meets a tracking pass, so no case may place
+        one there."""
         control = self.control
         for change in control.track_changes:
             first, last = change["request"] + 1, change["request"] + self.tones
             for access in control.accesses:
-                if access.address >= 0xC000 or access.address < 0x8000:
+                if not getattr(access, "active_bank", False):
                     continue
                 if first <= access.cycle + 1 <= last:
                     raise ValueError(f"table access at cycle {access.cycle} meets the tracking pass of cycle "

@@ -109,6 +109,7 @@ def clear_outcome(access):
     access.deferred = ""
     access.reason = ""
     access.region = None
+    access.active_bank = False
 
 
 def window_flags(first, end, first_of_epoch, next_start, analysis_over, clip_demod, abort_demod):
