@@ -420,6 +420,63 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``monitor_settings_flowing``
      - monitor settings written while frames flow under 50% random ``tready``, in a frame's records, one cycle before and in the cycle of a first record, and during a long stall. ``case-monitor_settings_flowing`` checks what the model knows, and ``make monitor-switch`` checks that each write reaches exactly the first frame whose first record leaves the result buffer after it
      -
+   * - ``track_registers``
+     - the tracking page and the per-tone region from reset: reset values, fields, every rejection and its order, the loop turned on as a held setting, HOLD, the return to OFF as a pending change with its staging pass, and a sweep and the loop keeping each other out
+     -
+   * - ``track_step_converge``
+     - closed loop through four plants in ADC mode whose resonances step by three to four bins, and the loop moves each tone a bin per landing into its resonance's bin
+     -
+   * - ``track_ramp_follow``
+     - two plants ramping by four and three bins over 30,000 and 24,000 cycles, and the generator prints the worst distance between tone and resonance once the loop has settled and stops above 1.25 bins
+     -
+   * - ``track_rest_between_bins``
+     - two plants at rest halfway between bins, with noise, and no tracking landing for either tone over 52 windows after settling
+     -
+   * - ``track_bound_step``
+     - open loop in digital loopback with eta set to read a large detuning: steps of the maximum step, the bound of 3 bins reached and counted in ``TRACK_BOUND_HITS``
+     -
+   * - ``track_sweep_rejects``
+     - sweep GO while the loop moves tones and a mode write while a sweep runs, both rejected, and the loop turned on after a sweep
+     -
+   * - ``track_commit_cancel``
+     - N = 1,024 and D = 255: commits while a pass runs, while a landing is armed for a start within three channel samples of the commit (it lands) and for a later start (it never lands), with every record's offset compared
+     -
+   * - ``track_restart_pps``
+     - a restart and a PPS start, each inside the first window after a tracking landing, whose discarded windows end the lockout, and the loop moves the tones again after each
+     -
+   * - ``track_outlier_glitch``
+     - a resonance step beyond the outlier limit, re-acquired after the run count, and one tone glitch beyond it that moves nothing, and ``TRACK_OUTLIERS`` and ``TRACK_REACQUIRES`` read
+     -
+   * - ``track_overload_clip``
+     - an ADC overload and four windows of synthesis clips during resonance steps, and the flagged windows hold the loop
+     -
+   * - ``track_swap_new_n``
+     - a swap with a new N of 1,040 while tones are tracked, and the landing clears the loop and the tones run on the new bank's words
+     -
+   * - ``track_mode_cycle``
+     - OFF to RUN to HOLD to RUN to OFF while frames flow under 60% random ``tready``, and the record format switches at the epoch boundaries and the tones return to their table words
+     -
+   * - ``track_settings_landing``
+     - settings landing at the same start as a tracking landing, with one epoch increment
+     -
+   * - ``track_reset_mid``
+     - reset while a tracking pass runs, and reads of the tracking page and the per-tone region from the first cycle after it
+     -
+   * - ``track_param_writes``
+     - loop enables, the maximum step, the gain and HOLD written just before and in the first cycle of a drain's busy span, each applying to the drain the write rules give
+     -
+   * - ``track_readback``
+     - p_t, a_t and f_t read before, in the first cycle of, and inside a drain's busy span and inside the pass that follows, so that reads wait for the span
+     -
+   * - ``track_monitor_retune``
+     - the monitor on with k = 5 and substitution while tones are retuned and two other tones glitch, and glitch flags, re-seeds and ``GLITCHES`` as the model says
+     -
+   * - ``track_output_1024``
+     - the output path target in record format 1 at 1,024 tones, N = 1,024, D = 255 and 50% random ``tready``, with no frame lost and every last beat within 3,000 cycles of the window end
+     -
+   * - ``track_closed_1024``
+     - a short closed loop at 1,024 tones through two plants stepping by two bins, each tracking pass completing after the next window start
+     -
 
 Every ``GLITCHES`` read in these cases is checked against the model, which counts one event for every flagged record of every frame that reaches the monitor. A dropped frame never reaches it. The model leaves a read unchecked when it falls within 100 cycles of the span in which a frame with glitches may pass the monitor. Monitor settings must be written where the model knows which frame they start at, and the generator stops when a write falls inside the span in which a frame's first record may enter the monitor, unless the write is marked as observed (below).
 
