@@ -520,8 +520,6 @@ before the split into wq and wr. Offset, amplitude and enable are staged as they
 
 A commit or a return to OFF that completes in a cycle of channel sample m cancels a tracking change in flight. Its pass, if still running, is abandoned in the next cycle, so no tracking word reaches a lane after cycle t0 + 1 when t0 is the cycle of the commit. The change lands at no start from m + 4 on. A tracking landing at a start up to m + 3 still happens, and the loop learns of it from the count of the windows that start there. The commit's own pass starts with the usual rules and stages every tone with its table word, so the host pass never meets staged registers that a tracking pass is still writing. The commit's landing clears the loop.
 
-The loop keeps a_t and c* through a cancel, because the change may already have landed. A landing that still happens is then learned from the count of its windows as above, and its records carry the offsets that the lanes used. A change that never lands stays in flight in the loop until the loop takes the window that the commit's landing clears, so the lockout lasts until then. From the cycle after the cancel until that landing or clearing, word 2 of the per-tone region shows a_t as p_t.
-
 With 1,024 tones, N = 1,024 and D = 255 the pass completes after the next window start, so a move lands two windows after the window that decided it. Each measurement is taken against the offset in force in its own window, so the estimate is not disturbed by the delay.
 
 Write rules
