@@ -14,7 +14,7 @@ from tbx_model.track import MODE_HOLD, MODE_OFF, MODE_RUN, Settings, Tag, Tracki
 BUILDS = {64: (140, 6401), 1024: (44, 1025)}
 TRACK_LEAD = 24
 PRE_CYCLES = 16
-PRE_ACCESS = -14
+PRE_ACCESS = (-14, -9)
 SOON_LEAD = 4
 NO_CANCEL = -1000
 INT32_MIN = -(1 << 31)
@@ -260,12 +260,12 @@ class Bench:
             tone = int(rng.integers(0, tones))
             if rng.random() < 0.5:
                 re, im = self.eta_for(self.kinds[tone])
-                pre = (PRE_ACCESS, 1, tone, track.WORD_ETA, eta_word(re, im))
+                pre = (int(rng.choice(PRE_ACCESS)), 1, tone, track.WORD_ETA, eta_word(re, im))
                 loop.region_write(tone, track.WORD_ETA, eta_word(re, im))
                 self.stats["writes"] += 1
             else:
                 word = int(rng.integers(0, 4))
-                pre = (PRE_ACCESS, 0, tone, word, loop.region_read(tone, word))
+                pre = (int(rng.choice(PRE_ACCESS)), 0, tone, word, loop.region_read(tone, word))
                 self.stats["reads"] += 1
             accesses.append(pre)
 
@@ -303,6 +303,8 @@ class Bench:
         # Accesses after the busy span
         for _ in range(post_count):
             rel = int(rng.integers(-SOON_LEAD, busy_rel + 8))
+            if rng.random() < 0.3:
+                rel = int(rng.choice([-SOON_LEAD, 1 - SOON_LEAD, self.request_rel, busy_rel - 1, busy_rel]))
             tone = int(rng.integers(0, tones))
             if rng.random() < 0.2:
                 word = int(rng.integers(0, 2))
@@ -411,11 +413,11 @@ class Bench:
             self.host_at = number + 2
             self.host_off = self.loop_on and (rng.random() < 0.4 or forced)
             self.hold = True
-            self.emit("hold 1")
             if self.land_at is not None and self.land_at > number + 1:
                 self.land_at = None
             for tone in rng.integers(0, tones, 4):
                 self.read(int(tone), track.WORD_OFFSET)
+            self.emit("hold 1")
 
         # Mode of later drains
         if self.loop_on and not self.host_off:
