@@ -144,6 +144,7 @@ class QualityMonitor:
         self.state = [ToneState() for _ in range(tones)]
         self.epoch = 0
         self.epoch_valid = False
+        self.reseeds = 0
 
     def frame(self, epoch, values_i, values_q, flags, settings):
         """Process one frame's records in tone order. Returns I, Q, the merged flag bytes and the
@@ -184,6 +185,7 @@ class QualityMonitor:
             return WARMING_UP, None
         if state.reseed:
             state.reseed_from(values)
+            self.reseeds += 1
             return 0, None
         errors = [part.error(x) for part, x in zip(state.parts, values)]
         if state.warmup > 0:

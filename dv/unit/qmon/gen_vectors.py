@@ -47,7 +47,7 @@ class Stream:
             # Idle cycles carry random payload with valid low
             garbage = self.rng.integers(0, 1 << 32, 4)
             record = (0, 0, 0, int(garbage[0]), int(garbage[1]), int(garbage[2]), 1024, 0, 0, 0,
-                      int(garbage[3]), int(garbage[0] ^ garbage[3]), 0)
+                      int(garbage[3]), int(garbage[0] ^ garbage[3]), 0, int(garbage[1]) & 1, int(garbage[2]) & 0xFFFF)
         fields = (rst_n, enable, substitute, k, mean_shift, var_shift, warmup, restart) + tuple(record)
         self.lines.append(fields)
 
@@ -61,21 +61,26 @@ class Stream:
         self.segment += 1
 
     def frame(self, epoch, values_i, values_q, win_flags, saturated, settings, first_of_epoch=False,
-              later_settings=None, cut_at=None):
+              later_settings=None, cut_at=None, retune=None, record_format=0, offsets=None):
         """Send one frame. The settings of the first record's cycle apply, later_settings are driven on
         the other records, and cut_at ends the frame early for a reset."""
         start = len(self.lines)
         count = TONES if cut_at is None else cut_at
+        retune = np.zeros(TONES, dtype=np.int64) if retune is None else np.asarray(retune, dtype=np.int64)
+        offsets = np.zeros(TONES, dtype=np.int64) if offsets is None else np.asarray(offsets, dtype=np.int64)
         for tone in range(count):
             in_flags = (int(saturated[tone]) << 3) | (win_flags & 7 if self.rng.random() < 0.5 else 0)
+            in_flags |= int(retune[tone]) << 7
             record = (1, int(tone == 0), int(tone == TONES - 1), self.sequence, self.timestamp, epoch, 1024 + 2 * epoch,
                       win_flags, self.sequence & 0xFFFF, int(first_of_epoch),
-                      int(values_i[tone]) & 0xFFFFFFFF, int(values_q[tone]) & 0xFFFFFFFF, in_flags)
+                      int(values_i[tone]) & 0xFFFFFFFF, int(values_q[tone]) & 0xFFFFFFFF, in_flags, record_format,
+                      int(offsets[tone]) & 0xFFFF)
             self.line(1, settings if tone == 0 or later_settings is None else later_settings, record)
         self.frames.append({"segment": self.segment, "line": start, "count": count, "settings": settings,
                             "epoch": epoch, "i": np.asarray(values_i, dtype=np.int64),
                             "q": np.asarray(values_q, dtype=np.int64), "win_flags": win_flags,
                             "saturated": np.asarray(saturated, dtype=np.int64), "first": first_of_epoch,
+                            "retune": retune, "format": record_format, "offsets": offsets,
                             "sequence": self.sequence, "timestamp": self.timestamp})
         self.sequence += 1
         self.timestamp += 8 * 1024
@@ -90,16 +95,20 @@ def signed32(value):
 def expected_records(stream):
     rows = []
     monitors = {}
+    stream.reseeds = 0
     for frame in stream.frames:
         monitor = monitors.setdefault(frame["segment"], QualityMonitor(TONES))
-        merged = (frame["win_flags"] & 7) | (frame["saturated"] << 3)
+        merged = (frame["win_flags"] & 7) | (frame["saturated"] << 3) | (frame["retune"] << 7)
+        before = monitor.reseeds
         out_i, out_q, out_flags, _ = monitor.frame(frame["epoch"], frame["i"], frame["q"], merged, frame["settings"])
+        stream.reseeds += monitor.reseeds - before
         for tone in range(frame["count"]):
             glitch = 1 if out_flags[tone] & 0x10 else 0
             rows.append((frame["segment"], int(tone == 0), int(tone == TONES - 1), frame["sequence"],
                          frame["timestamp"], frame["epoch"], 1024 + 2 * frame["epoch"], frame["win_flags"],
                          frame["sequence"] & 0xFFFF, int(frame["first"]), out_i[tone] & 0xFFFFFFFF,
-                         out_q[tone] & 0xFFFFFFFF, out_flags[tone], glitch))
+                         out_q[tone] & 0xFFFFFFFF, out_flags[tone], glitch, frame["format"],
+                         int(frame["offsets"][tone]) & 0xFFFF))
     return rows
 
 
@@ -153,6 +162,8 @@ def unit_stream(seed):
             95: base}
     settings = Settings()
     epoch = 7
+    retuning = np.zeros(TONES, dtype=np.int64)
+    offsets = rng.integers(-1023, 1024, TONES)
     stream.idle(3, settings)
 
     for number in range(170):
@@ -167,16 +178,32 @@ def unit_stream(seed):
         spike_rate = 0.3 if number % 23 == 5 else 0.03
         if number == 60:
             tones.mean_i[10:20] += 1 << 28
+
+        # Retune some tones while the loop is on: bit 7 on two frames in a row, with the offset and the
+        # level moved between them
+        record_format = int(not 20 <= number < 40 and not 140 <= number < 150)
+        retune = retuning.copy()
+        starting = (rng.random(TONES) < 0.04) & (retuning == 0)
+        retune |= starting.astype(np.int64)
+        retune |= (rng.random(TONES) < 0.01).astype(np.int64)
+        retune *= record_format
+        moved = (starting & bool(record_format)).nonzero()[0]
+        tones.mean_i[moved] += rng.integers(-(1 << 26), 1 << 26, len(moved))
+        tones.mean_q[moved] += rng.integers(-(1 << 26), 1 << 26, len(moved))
+        offsets[moved] = np.clip(offsets[moved] + rng.integers(-3, 4, len(moved)), -1023, 1023)
+        retuning = starting.astype(np.int64) * record_format
         values_i, values_q = tones.values(spike_rate)
 
         # Present other settings after the first record of some frames
         later = Settings(enable=not settings.enable, substitute=not settings.substitute, k=9, mean_shift=1,
                          var_shift=1, warmup=9, restart=1) if number % 5 == 2 else None
         if number == 120:
-            stream.frame(epoch, values_i, values_q, win_flags, saturated, settings, first_of_epoch, later, cut_at=30)
+            stream.frame(epoch, values_i, values_q, win_flags, saturated, settings, first_of_epoch, later, cut_at=30,
+                         retune=retune, record_format=record_format, offsets=offsets * record_format)
             stream.reset(3, settings)
             continue
-        stream.frame(epoch, values_i, values_q, win_flags, saturated, settings, first_of_epoch, later)
+        stream.frame(epoch, values_i, values_q, win_flags, saturated, settings, first_of_epoch, later, retune=retune,
+                     record_format=record_format, offsets=offsets * record_format)
         gap = int(rng.choice([0, 1, 2, 3, 5, 7, 8, 9, 10, 16]))
         stream.idle(gap, settings)
     stream.idle(20, settings)
@@ -256,8 +283,12 @@ def main():
         stream = unit_stream(arguments.seed)
         rows = write_files(stream, arguments.out)
         flagged = sum(row[13] for row in rows)
+        retuned = sum(int(frame["retune"][:frame["count"]].sum()) for frame in stream.frames)
         print(f"gen_vectors: {len(stream.lines)} cycles, {len(stream.frames)} frames, {len(rows)} expected records, "
-              f"{flagged} glitch events, {stream.segment} resets", flush=True)
+              f"{flagged} glitch events, {retuned} retune records, {stream.reseeds} re-seeds, {stream.segment} resets",
+              flush=True)
+        if not retuned or not stream.reseeds:
+            raise SystemExit("gen_vectors: the stimulus has no retune record or no re-seed")
 
 
 if __name__ == "__main__":
