@@ -229,7 +229,7 @@ class Bench:
                                 settings.step, settings.hysteresis)
         self.settings = settings
         junk_mode, junk = self.junk_settings()
-        lead = int(rng.integers(1, 4))
+        lead = int(rng.integers(0, 4))
         errors = self.errors_for(tag, settings)
         values_i, values_q = self.record_values(errors, settings.scale)
 

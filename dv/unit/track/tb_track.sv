@@ -557,7 +557,7 @@ module tb_track_env
     int busy_rel;
 
     // Pulses between drains count against the next window
-    if (count_outliers || count_reacquires || count_bound_hits)
+    if (count_outliers != 0 || count_reacquires != 0 || count_bound_hits != 0)
       fault($sformatf("counter pulses between drains: %0d %0d %0d", count_outliers, count_reacquires,
                       count_bound_hits));
     while (last_drain >= 0 && cycle + PRE_CYCLES < last_drain + DRAIN_SPACING) next_cycle();
@@ -604,7 +604,7 @@ module tb_track_env
     fd = $fopen($sformatf("%s/track_%0d.txt", vectors, TONES), "r");
     if (fd == 0) $fatal(1, "tb_track[%s]: cannot open %s/track_%0d.txt", label, vectors, TONES);
     line_number = 0;
-    while ($fgets(line, fd)) begin
+    while ($fgets(line, fd) > 0) begin
       line_number++;
       items = $sscanf(line, "%s", keyword);
       if (items != 1) continue;
@@ -640,7 +640,7 @@ module tb_track_env
           items = $sscanf(line, "%s %d", keyword, value[0]);
           next_cycle();
           @(posedge clk);
-          if ($isunknown(status.in_flight)) fault("in_flight unknown");
+          if ($isunknown({status.in_flight, status.lockout})) fault("in_flight or lockout unknown");
           else if (status.in_flight !== 1'(value[0]))
             fault($sformatf("in_flight %b, expected %0d (line %0d)", status.in_flight, value[0], line_number));
           status_checks++;
@@ -699,7 +699,7 @@ module tb_track_env
     repeat (MAX_LATENCY + 8) next_cycle();
     if (expected_pairs.size() != 0) fault($sformatf("%0d pairs never came out", expected_pairs.size()));
     if (request_due.size() != 0 || pass_due.size() != 0) fault("requests or pass answers still due at the end");
-    if (count_outliers || count_reacquires || count_bound_hits) fault("counter pulses after the last window");
+    if (count_outliers != 0 || count_reacquires != 0 || count_bound_hits != 0) fault("counter pulses after the last window");
     $display("tb_track[%s]: %0d windows, %0d pairs, %0d requests, %0d pass answers", label, window_number,
              pairs_checked, requests_seen, passes_checked);
     $display("tb_track[%s]: %0d region accesses (longest %0d cycles), %0d discards, %0d cancels, %0d status checks",
