@@ -518,7 +518,7 @@ The five generators below do not call ``dv/model``. Each holds its own model of 
      - ``tbx_qmon``, disabled, in front of ``tbx_pkt``, both builds
      - frames packed with Python's ``struct`` and ``zlib.crc32``
      - the stream beat by beat, the take handshake, records through the monitor, whole-frame drops and latency
-     - 32 frames at 64 tones and 24 at 1,024, 44,157 cycles
+     - 32 frames at 64 tones and 24 at 1,024, 45,024 cycles
    * - ``unit-regs``
      - ``tbx_regs`` and ``tbx_time``, both builds
      - values computed in the testbench from the interface chapter
@@ -559,7 +559,7 @@ The testbench takes a frame at once, after up to 700 cycles, in the cycle in whi
 Output path
 ~~~~~~~~~~~
 
-The testbench stands in for the demodulators. It offers a frame at a fixed period and sends the frame's records after each take, one a cycle, after a random wait of 0 to 7 cycles. Header and record fields mix zero, all ones, the sign bit alone and the largest positive value with random values. Each build runs four frames with ``tready`` high, then 50% random ``tready`` (12 frames at 64 tones, 5 at 1,024), then a stall over 6 windows, then a reset at the middle beat of a frame, and 3 frames after it. The stall must drop whole frames, take at most one, and account for each of its windows. A frame's last beat must come within 3,000 cycles of its offer, and the run reports at most 110 cycles at 64 tones and 1,262 at 1,024. The monitor's settings are all zero, so it only has to pass each record on 10 cycles later with its flags reduced to the saturation bit and the window flags. Its statistics are left to ``unit-qmon``.
+The testbench stands in for the demodulators. It offers a frame at a fixed period and sends the frame's records after each take, one a cycle, after a random wait of 0 to 7 cycles. Header and record fields mix zero, all ones, the sign bit alone and the largest positive value with random values. Frames of both record formats alternate at random after a fixed start of formats 0, 1, 1 and 0, and every record carries a random offset and flag byte. A frame of format 0 must send bit 7 as zero, and one of format 1 sends it and the offset. Each build runs four frames with ``tready`` high, then 50% random ``tready`` (12 frames at 64 tones, 5 at 1,024), then a stall over 6 windows, then a reset at the middle beat of a frame, and 3 frames after it. The stall must drop whole frames, take at most one, and account for each of its windows. A frame's last beat must come within 3,000 cycles of its offer, and the run reports at most 135 cycles at 64 tones and 1,589 at 1,024. The monitor's settings are all zero, so it only has to pass each record on 10 cycles later with its flags reduced to the retune bit, the saturation bit and the window flags. Its statistics are left to ``unit-qmon``.
 
 Registers and time base
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -573,7 +573,7 @@ Quality monitor unit
 
 ``make unit-qmon`` drives ``tbx_qmon`` on its own ports at T = 64 (``CFG_SMALL``), one record a cycle, from vectors that ``dv/unit/qmon/gen_vectors.py`` writes with the model's monitor. The testbench compares every output record with the model in order, all fields of the record, checks that each record leaves exactly 10 cycles after it enters, and counts the glitch events. ``out.valid`` and the glitch event must be low in reset. A reset in mid-traffic starts a new segment, in which the model starts again from reset. The records still in the pipeline when the reset falls (at most 10) may be lost, and every record sent before them must match.
 
-The vectors hold 170 frames. Each tone has its own mean and Gaussian noise (σ from 2 to 2^22 LSB), with spikes of 3 to 30 σ on some records and a level shift on ten tones. Tone 0 is constant, tone 1 has σ = 2^29 and tone 2 sits at the ends of the 32-bit range, so the difference saturates and the variance reaches 2^58 and more. Some frames carry window flags and some records the saturation bit. The epoch changes five times, twice in consecutive frames. The settings change between frames, among them substitution off, k = 1, 3 and 15, shifts of 0, 1, 8 and 15, W = 1 and 255, R = 0, 1 and 255, and a disabled stretch of three frames. Every fifth frame has other settings on all its records after the first, which the monitor must ignore. Gaps between frames run from 0 to 16 cycles, including odd gaps below 9, which make a write-back wait for its bank. A reset of 3 cycles cuts frame 120 after 30 records, and the next frame starts in the first cycle after the reset.
+The vectors hold 170 frames. Each tone has its own mean and Gaussian noise (σ from 2 to 2^22 LSB), with spikes of 3 to 30 σ on some records and a level shift on ten tones. Tone 0 is constant, tone 1 has σ = 2^29 and tone 2 sits at the ends of the 32-bit range, so the difference saturates and the variance reaches 2^58 and more. Some frames carry window flags and some records the saturation bit. The epoch changes five times, twice in consecutive frames. The settings change between frames, among them substitution off, k = 1, 3 and 15, shifts of 0, 1, 8 and 15, W = 1 and 255, R = 0, 1 and 255, and a disabled stretch of three frames. Every fifth frame has other settings on all its records after the first, which the monitor must ignore. Gaps between frames run from 0 to 16 cycles, including odd gaps below 9, which make a write-back wait for its bank. A reset of 3 cycles cuts frame 120 after 30 records, and the next frame starts in the first cycle after the reset. Frames 20 to 39 and 140 to 149 have record format 0 and every other frame format 1, with an offset in each record. In format 1, a tone is retuned with a chance of 4% a frame: its records carry bit 7 in that frame and the next, its offset moves by up to 3 bins and its level moves, and 1% of the records carry bit 7 alone. The run has 765 retune records and 338 re-seeds, and the generator stops when it has none of either. Format and offset must pass through unchanged.
 
 Glitch target
 ~~~~~~~~~~~~~
@@ -603,6 +603,57 @@ Glitch target
      - no excess, and no warm-up bit in the model's output for it
 
 The targets are at least 99% of the glitches with a peak above 8 σ flagged, and at most 0.1% of the clean records flagged. The run holds 1,291 glitches, 756 of them above 8 σ, and 174,311 clean records.
+
+Tracking loop unit
+------------------
+
+``make unit-track`` drives ``tbx_track`` on its own ports at 64 and at 1,024 tones side by side on one clock. ``dv/unit/track/gen_vectors.py`` runs the loop model of ``dv/model/tbx_model/track.py`` and writes one command file for each build, ``track_64.txt`` and ``track_1024.txt``. The testbench plays the commands in order, from a drain with its settings, holds, cancel and deferred discard, to a region access, a cancel, a discard or a hold between drains, and checks every output in every cycle.
+
+.. list-table:: Timing that the testbench checks
+   :header-rows: 1
+
+   * - Output
+     - Rule
+   * - ``out``
+     - pair k of a drain in cycle c_d + k + L, whole and equal to the model's, with ``first`` and ``last`` on pairs 0 and T/2 - 1 and ``valid`` low in every other cycle. L is taken from the first pair of the run, must be 20 or less, and holds for every later pair
+   * - ``status.request``
+     - high in cycle t_r = c_d + T/2 + 24 exactly when the model asks for a pass, and low in every other cycle
+   * - ``status.pass_offset``
+     - a_t of the tone asked for with ``pass_read`` two cycles before. The testbench reads every tone, one a cycle from t_r + 1, after each request, and stops two cycles before a cancel that falls in the pass
+   * - ``status.region_done``
+     - once for each access and never without one. An access made outside a busy span is answered within 4 cycles and not inside the next one. An access made from c_d - 4 to the end of the span (t_r, or t_r + T after a request) is answered in the 4 cycles after the span. Read data must equal the model's values after every window and event before the access
+   * - counter pulses
+     - 0 to 2 each cycle, summed over each drain and compared with the model's outliers, re-acquisitions and bound hits, and none between drains
+   * - ``status.in_flight``
+     - equal to the model between drains, except after a cancel, whose status the chapters leave open
+
+The settings, mode and hold that a drain must use are driven from 0 to 3 cycles before c_d up to c_d, and other values follow from c_d + 1. The hold level may change at t_r, and a cancel falls 14 cycles before c_d, 2 before, at c_d, 5 after, at t_r - 1, at t_r or inside the pass. Fields whose valid is low carry random values. Drains start 2,048 cycles apart or more, because finishes are at least N_MIN channel samples apart. An unknown bit on an output that the testbench checks is a fault. The testbench prints the first 30 faults and fails at the end of the run when there is any.
+
+The stimulus follows a sequencer: the count K of each window, landings one or two windows after each request (a late one now and then), after-land bits, commits and returns to OFF that cancel, hold the loop and land with a clear, stretches with the loop off, and HOLD stretches. About 6% of the windows get random tags on top of that, and one start in ten is discarded. Each tone has one of five kinds of eta, and its record is built from a resonance that drifts, jumps now and then, and carries outliers at and past the limit, saturation flags, window flags and records at both ends of the 32-bit range. A reset falls in the middle of a drain in each build, and the next access, in the first cycle after it, must read zero. The generator stops when the stimulus lacks a request, landing, clear, cancel, outlier, re-acquisition, bound hit, retune, discard, deferred discard, undecided window, held drain, loop-off window, HOLD window or reset.
+
+.. list-table:: One run
+   :header-rows: 1
+
+   * - Build
+     - Drains
+     - Requests
+     - Region accesses
+     - Discards
+     - Cancels
+   * - 64 tones
+     - 127 (4,056 pairs)
+     - 26
+     - 16,956
+     - 25
+     - 20
+   * - 1,024 tones
+     - 38 (19,278 pairs)
+     - 12
+     - 6,016
+     - 9
+     - 3
+
+The run takes 259,356 cycles. ``--seed N`` of the generator gives another stimulus of the same kind.
 
 RAM wrapper unit
 ----------------
