@@ -233,7 +233,7 @@ class TrackingLoop:
             self._clear()
             result.cleared = True
 
-        # Offsets in force and retune bits
+        # Give each record its offset and retune bit
         landing = self.in_flight and tag.count % COUNT_MODULUS == self.target
         spread = self.in_flight and (tag.land or after_land)
         if tag.track:

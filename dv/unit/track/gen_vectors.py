@@ -110,7 +110,8 @@ class Bench:
         for tone in range(self.tones):
             re, im = self.eta_for(self.kinds[tone])
             self.write(tone, track.WORD_ETA, eta_word(re, im))
-            self.write(tone, track.WORD_ENABLE, int(self.rng.random() < 0.85) | (int(self.rng.integers(0, 1 << 31)) << 1))
+            enable = int(self.rng.random() < 0.85)
+            self.write(tone, track.WORD_ENABLE, enable | (int(self.rng.integers(0, 1 << 31)) << 1))
 
     # Settings of a drain
     def random_settings(self):
@@ -176,12 +177,13 @@ class Bench:
         offsets = np.array(self.offsets_in_force(tag))
         errors = np.round(self.resonance - 256 * offsets + rng.normal(0, 15, self.tones)).astype(np.int64)
 
-        # Outliers near and past the limit
+        # Add outliers near and past the limit
         spikes = rng.random(self.tones) < 0.06
         size = settings.outlier_limit + rng.integers(-3, 3000, self.tones)
         errors[spikes] = (rng.choice([-1, 1], self.tones) * size)[spikes]
         edge = rng.random(self.tones) < 0.02
-        errors[edge] = (rng.choice([-1, 1], self.tones) * (settings.outlier_limit + rng.integers(0, 2, self.tones)))[edge]
+        at_limit = rng.choice([-1, 1], self.tones) * (settings.outlier_limit + rng.integers(0, 2, self.tones))
+        errors[edge] = at_limit[edge]
         return np.clip(errors, -32768, 32767)
 
     # Tags of the next start from the sequencer's point of view
@@ -233,7 +235,8 @@ class Bench:
         errors = self.errors_for(tag, settings)
         values_i, values_q = self.record_values(errors, settings.scale)
 
-        # Host events around the drain: a cancel before t_r holds the request, one after it cancels the pass
+        # Place a commit around the drain
+        # A cancel before t_r holds the request, and one after it cancels the pass.
         cancel_rel = None
         forced = number >= self.windows // 3 and not self.stats["held"]
         if not plain and self.host_at is None and number + 2 < self.windows and (rng.random() < 0.07 or forced):
@@ -253,7 +256,7 @@ class Bench:
             hold_request = bool(rng.random() < 0.5) or cancel_rel == self.request_rel - 1
         mode = self.mode
 
-        # Region accesses before the drain and while it is busy
+        # Access the region before the drain
         accesses = []
         pre = None
         if not plain and rng.random() < 0.25:
@@ -291,7 +294,7 @@ class Bench:
         if cancel_rel is not None and self.land_at is not None and self.land_at > number + 1:
             self.land_at = None
 
-        # Discard handed over in the cycle after t_r
+        # Hand over a discard in the cycle after t_r
         deferred = None
         busy_rel = self.request_rel + (tones if result.request else 0)
         post_count = 0 if plain else int(rng.choice([0, 0, 1, 2, 3]))
@@ -300,7 +303,7 @@ class Bench:
             self.loop.discard(deferred)
             self.stats["deferred_discards"] += 1
 
-        # Accesses after the busy span
+        # Add accesses that wait for the busy span
         for _ in range(post_count):
             rel = int(rng.integers(-SOON_LEAD, busy_rel + 8))
             if rng.random() < 0.3:
@@ -321,10 +324,11 @@ class Bench:
         self.count_result(result, mode)
         self.hold = self.host_at is not None
         return {"tag": tag, "after_land": after_land, "flags": flags, "lead": lead, "mode": mode,
-                "settings": settings, "junk": (junk_mode, junk), "holds": (hold_drain, hold_mid, hold_request,
-                                                                           self.hold),
+                "settings": settings, "junk": (junk_mode, junk),
+                "holds": (hold_drain, hold_mid, hold_request, self.hold),
                 "cancel": NO_CANCEL if cancel_rel is None else cancel_rel, "deferred": deferred, "result": result,
-                "values": (values_i, values_q), "saturated": saturated, "accesses": accesses, "decided": [loop.pass_offset(t) for t in range(tones)]}
+                "values": (values_i, values_q), "saturated": saturated, "accesses": accesses,
+                "decided": [loop.pass_offset(tone) for tone in range(tones)]}
 
     def discard_tag(self, harmless):
         rng = self.rng
@@ -419,7 +423,7 @@ class Bench:
                 self.read(int(tone), track.WORD_OFFSET)
             self.emit("hold 1")
 
-        # Mode of later drains
+        # Choose the mode of later drains
         if self.loop_on and not self.host_off:
             if self.mode == MODE_HOLD and rng.random() < 0.4:
                 self.mode = MODE_RUN

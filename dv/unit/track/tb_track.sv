@@ -204,7 +204,7 @@ module tb_track_env
     end
     reset_edges = 0;
 
-    // Output pairs at c_d + k + L
+    // Check output pairs at c_d + k + L
     if ($isunknown(out.valid)) fault("out.valid unknown");
     if (out.valid === 1'b1) begin
       if (expected_pairs.size() == 0) begin
@@ -241,7 +241,7 @@ module tb_track_env
       fault($sformatf("window %0d pair %0d never came out", head.window, head.pair));
     end
 
-    // Request in cycle t_r only
+    // Check the request in cycle t_r only
     if ($isunknown(status.request)) fault("request unknown");
     if (status.request === 1'b1) begin
       if (request_due.exists(now)) requests_seen++;
@@ -251,7 +251,7 @@ module tb_track_env
     end
     if (request_due.exists(now)) request_due.delete(now);
 
-    // Decided offsets two cycles after they are asked for
+    // Check decided offsets two cycles after the ask
     if (pass_due.exists(now)) begin
       if ($isunknown(status.pass_offset)) fault("pass_offset unknown");
       else if (int'(status.pass_offset) != pass_due[now])
@@ -260,11 +260,11 @@ module tb_track_env
       pass_due.delete(now);
     end
 
-    // Region answers only to an access
+    // Check that the region answers only an access
     if ($isunknown(status.region_done)) fault("region_done unknown");
     if (status.region_done === 1'b1 && !access_pending) fault("region_done with no access");
 
-    // Counter pulses
+    // Sum the counter pulses
     if ($isunknown({status.outliers, status.reacquires, status.bound_hits})) begin
       fault("counter pulses unknown");
     end else begin
@@ -432,7 +432,7 @@ module tb_track_env
         drain = junk_drain();
       end
 
-      // Settings in force in cycle c_d, others around it
+      // Drive the settings in force in cycle c_d, others around it
       if (rel >= -w.lead && rel <= 0) begin
         ctl.mode = w.mode;
         ctl.cfg = w.cfg;
@@ -699,7 +699,8 @@ module tb_track_env
     repeat (MAX_LATENCY + 8) next_cycle();
     if (expected_pairs.size() != 0) fault($sformatf("%0d pairs never came out", expected_pairs.size()));
     if (request_due.size() != 0 || pass_due.size() != 0) fault("requests or pass answers still due at the end");
-    if (count_outliers != 0 || count_reacquires != 0 || count_bound_hits != 0) fault("counter pulses after the last window");
+    if (count_outliers != 0 || count_reacquires != 0 || count_bound_hits != 0)
+      fault("counter pulses after the last window");
     $display("tb_track[%s]: %0d windows, %0d pairs, %0d requests, %0d pass answers", label, window_number,
              pairs_checked, requests_seen, passes_checked);
     $display("tb_track[%s]: %0d region accesses (longest %0d cycles), %0d discards, %0d cancels, %0d status checks",
