@@ -30,6 +30,7 @@ class LoopRun:
         self.events = {name: [] for name in COUNTED}
         self.changes = []
         self.flight_changes = []
+        self.open_status = set()
         self.reads = {}
 
     def run(self):
@@ -183,6 +184,8 @@ class LoopRun:
 
     def _status(self, access):
         self.reads[id(access)] = int(self.loop.in_flight) << 1
+        if self.loop.cancelled:
+            self.open_status.add(id(access))
 
     def _settle_reads(self):
         """A read is checked only when no take, cancel or landing of the loop can fall between its earliest and
@@ -197,8 +200,9 @@ class LoopRun:
             if access.deferred != "TRACK_STATUS":
                 continue
             done = access.cycle + 1
-            self.certain[id(access)] = not any(first - STATUS_GUARD <= done <= last + STATUS_GUARD
-                                               for first, last in self.flight_changes)
+            # The chapters do not say whether bit 1 shows a cancelled change that the loop still keeps.
+            self.certain[id(access)] = id(access) not in self.open_status and not any(
+                first - STATUS_GUARD <= done <= last + STATUS_GUARD for first, last in self.flight_changes)
 
 
 def value_at(changes, cycle, default):
