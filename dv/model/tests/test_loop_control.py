@@ -199,3 +199,16 @@ def test_first_difference():
     assert first_difference([one, two], [one]) == 1
     assert first_difference([one, two], [one, dict(two, offsets=np.array([1, 2]))]) == 1
     assert first_difference([], [one]) == 0
+
+
+def test_case_statements_fail_when_the_loop_disagrees(moving):
+    print("tracking: the generator stops when a case's final or still statement does not hold")
+    import gen_case
+    last = int(moving.completed[-1]["offsets"][9])
+    lines = gen_case.tracking_report({"tracking": {"final": {"9": last}}}, moving)
+    assert any(f"offset {last} in the last frame" in line for line in lines)
+    with pytest.raises(gen_case.CaseError, match="ends at offset"):
+        gen_case.tracking_report({"tracking": {"final": {"9": last + 1}}}, moving)
+    with pytest.raises(gen_case.CaseError, match="moves"):
+        gen_case.tracking_report({"tracking": {"still": {"from": 0, "tones": [9], "windows": 1}}}, moving)
+    gen_case.tracking_report({"tracking": {"still": {"from": 0, "tones": [0], "windows": 5}}}, moving)
