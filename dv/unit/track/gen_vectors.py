@@ -11,7 +11,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from tbx_model import track  # noqa: E402
 from tbx_model.track import MODE_HOLD, MODE_OFF, MODE_RUN, Settings, Tag, TrackingLoop  # noqa: E402
 
-BUILDS = {64: (140, 6401), 1024: (44, 1025)}
+BUILDS = {64: (140, 6401), 1024: (64, 1025)}
+DIRECTED_WINDOWS = 20
+RAIL_TONES = {1: 32767, 2: -32768}
 TRACK_LEAD = 24
 PRE_CYCLES = 16
 PRE_ACCESS = (-14, -9)
@@ -65,6 +67,10 @@ class Bench:
                                     "measured", "undecided", "held", "loop_off", "hold_mode", "resets",
                                     "deferred_discards", "status_checks"), 0)
         self.kinds = [str(kind) for kind in self.rng.choice(ETA_KINDS, tones, p=(0.35, 0.15, 0.15, 0.15, 0.2))]
+        for tone in RAIL_TONES:
+            self.kinds[tone] = "unit_q"
+        self.directed_from = windows - DIRECTED_WINDOWS
+        self.largest_offset = 0
         self.resonance = self.rng.normal(0, 400, tones)
         self.settings = Settings(scale=4, gain=1, bound=16, outlier_limit=1500, outlier_runs=3, step=2,
                                  hysteresis=32)
@@ -207,10 +213,10 @@ class Bench:
         tag = Tag(track=self.loop_on, count=self.count, land=land, clear=clear)
 
         # Disturb the tags now and then, beyond what a sequencer gives
-        if rng.random() < 0.06:
+        if rng.random() < 0.06 and number < self.directed_from:
             tag = Tag(track=bool(rng.random() < 0.8), count=int(rng.integers(0, 16)), land=bool(rng.random() < 0.3),
                       clear=bool(rng.random() < 0.15))
-        return Window(tag, discarded=bool(rng.random() < 0.1) and number > 1)
+        return Window(tag, discarded=bool(rng.random() < 0.1) and 1 < number < self.directed_from)
 
     # Drained window
     def drained(self, number, window, following, plain=False):
@@ -226,20 +232,33 @@ class Bench:
             flags |= int(rng.integers(1, 8))
         saturated = rng.random(tones) < 0.02
         settings = self.random_settings() if rng.random() < 0.3 else self.settings
+        directed = number >= self.directed_from and not plain
         if number >= self.windows // 5 and not self.stats["reacquires"]:
             settings = Settings(settings.scale, settings.gain, settings.bound, settings.outlier_limit, 1,
                                 settings.step, settings.hysteresis)
         self.settings = settings
         junk_mode, junk = self.junk_settings()
         lead = int(rng.integers(0, 4))
+        # Drive two tones to the rails of the offset and the estimate near the end
+        if directed:
+            settings = Settings(scale=settings.scale % 8, gain=0, bound=1023, outlier_limit=65535, outlier_runs=0,
+                                step=255, hysteresis=0)
+            after_land = following.tag.land
+            flags = window.flags
+            for tone in RAIL_TONES:
+                saturated[tone] = False
         errors = self.errors_for(tag, settings)
         values_i, values_q = self.record_values(errors, settings.scale)
+        if directed:
+            for tone, error in RAIL_TONES.items():
+                values_i[tone], values_q[tone] = 0, min(max(error << settings.scale, INT32_MIN), INT32_MAX)
 
         # Place a commit around the drain
         # A cancel before t_r holds the request, and one after it cancels the pass.
         cancel_rel = None
         forced = number >= self.windows // 3 and not self.stats["held"]
-        if not plain and self.host_at is None and number + 2 < self.windows and (rng.random() < 0.07 or forced):
+        if not plain and not directed and self.host_at is None and number + 2 < self.windows and \
+                (rng.random() < 0.1 or forced):
             cancel_rel = int(rng.choice([-PRE_CYCLES + 2, -2, 0, 5, self.request_rel - 1, self.request_rel]))
             if forced:
                 cancel_rel = -2
@@ -249,11 +268,13 @@ class Bench:
         hold_drain = self.hold or (cancelled_before and cancel_rel < 0)
         hold_request = self.hold or cancelled_before
         hold_mid = hold_request
-        if rng.random() < 0.08:
+        if rng.random() < 0.08 and not directed:
             hold_drain = bool(rng.random() < 0.5)
-        if rng.random() < 0.08:
+        if rng.random() < 0.08 and not directed:
             hold_mid = bool(rng.random() < 0.5)
             hold_request = bool(rng.random() < 0.5) or cancel_rel == self.request_rel - 1
+        if not plain and not directed and number >= self.windows // 2 and not self.stats["hold_mode"]:
+            self.mode = MODE_HOLD
         mode = self.mode
 
         # Access the region before the drain
@@ -289,7 +310,7 @@ class Bench:
 
         # Land or drop the tracking change
         if result.request:
-            self.land_at = number + 2 + int(rng.random() < 0.2)
+            self.land_at = number + 2 + int(rng.random() < 0.2 and not directed)
             self.stats["requests"] += 1
         if cancel_rel is not None and self.land_at is not None and self.land_at > number + 1:
             self.land_at = None
@@ -298,16 +319,19 @@ class Bench:
         deferred = None
         busy_rel = self.request_rel + (tones if result.request else 0)
         post_count = 0 if plain else int(rng.choice([0, 0, 1, 2, 3]))
-        if not plain and rng.random() < 0.12:
+        if not plain and not directed and rng.random() < 0.12:
             deferred = self.discard_tag(harmless=post_count > 0 or result.request)
             self.loop.discard(deferred)
             self.stats["deferred_discards"] += 1
 
-        # Add accesses that wait for the busy span
+        # Add accesses that wait for the busy span, in the order the testbench makes them
+        times = []
         for _ in range(post_count):
             rel = int(rng.integers(-SOON_LEAD, busy_rel + 8))
             if rng.random() < 0.3:
                 rel = int(rng.choice([-SOON_LEAD, 1 - SOON_LEAD, self.request_rel, busy_rel - 1, busy_rel]))
+            times.append(rel)
+        for rel in sorted(times):
             tone = int(rng.integers(0, tones))
             if rng.random() < 0.2:
                 word = int(rng.integers(0, 2))
@@ -319,9 +343,9 @@ class Bench:
                 word = int(rng.choice([2, 2, 3, 3, 0, 1]))
                 accesses.append((rel, 0, tone, word, loop.region_read(tone, word)))
                 self.stats["reads"] += 1
-        accesses.sort(key=lambda access: access[0])
 
         self.count_result(result, mode)
+        self.largest_offset = max([self.largest_offset] + [abs(loop.state_of(tone)[0]) for tone in range(tones)])
         self.hold = self.host_at is not None
         return {"tag": tag, "after_land": after_land, "flags": flags, "lead": lead, "mode": mode,
                 "settings": settings, "junk": (junk_mode, junk),
@@ -398,7 +422,7 @@ class Bench:
             self.stats["status_checks"] += 1
 
         # Rewrite a few parameters
-        if rng.random() < 0.15:
+        if rng.random() < 0.15 and number + 1 < self.directed_from:
             for tone in rng.integers(0, tones, 3):
                 tone = int(tone)
                 if rng.random() < 0.5:
@@ -410,7 +434,8 @@ class Bench:
 
         # Cancel between windows, then read the decided offsets again
         forced = number >= self.windows // 2 - 4 and not self.stats["loop_off"] and self.loop_on
-        if self.host_at is None and number + 2 < self.windows and (rng.random() < 0.04 or forced):
+        directed = number + 1 >= self.directed_from
+        if self.host_at is None and number + 2 < self.windows and not directed and (rng.random() < 0.05 or forced):
             self.emit("cancel")
             loop.cancel()
             self.stats["cancels"] += 1
@@ -424,7 +449,11 @@ class Bench:
             self.emit("hold 1")
 
         # Choose the mode of later drains
-        if self.loop_on and not self.host_off:
+        if directed:
+            self.mode = MODE_RUN
+            if not self.loop_on and self.on_at is None and self.host_at is None:
+                self.on_at = number + 2
+        elif self.loop_on and not self.host_off:
             if self.mode == MODE_HOLD and rng.random() < 0.4:
                 self.mode = MODE_RUN
             elif self.mode == MODE_RUN and (rng.random() < 0.06 or (number >= self.windows // 4
@@ -452,7 +481,7 @@ class Bench:
 
     def run(self):
         rng = self.rng
-        self.emit(f"build {self.tones} {self.windows}")
+        self.emit(f"build {self.tones} {self.windows + DIRECTED_WINDOWS}")
         for tone in (0, self.tones - 1):
             for word in range(4):
                 self.read(tone, word)
@@ -464,7 +493,10 @@ class Bench:
         upcoming = self.next_tag(0)
         previous_track = upcoming.tag.track
         number = 0
-        while number < self.windows:
+        while number < self.windows + DIRECTED_WINDOWS:
+            if number == self.directed_from:
+                self.start_rails()
+                upcoming = self.next_tag(number)
             window = upcoming
             upcoming = self.next_tag(number + 1)
 
@@ -497,6 +529,20 @@ class Bench:
         self.emit("end")
         self.check_stimulus()
 
+    def start_rails(self):
+        """Clear the loop with a discarded host landing and run it alone, so that two tones reach the rails."""
+        self.mode = MODE_RUN
+        self.loop_on = True
+        self.land_at = None
+        self.host_at = None
+        self.host_off = False
+        self.on_at = None
+        self.hold = False
+        self.emit("hold 0")
+        self.discard_now(Window(Tag(track=True, count=self.count, clear=True)))
+        for tone in RAIL_TONES:
+            self.write(tone, track.WORD_ENABLE, 1)
+
     def reset_in(self, window, upcoming, number):
         """Drain a window, reset in the middle of it, and access the region in the first cycle after."""
         entry = self.drained(number, window, upcoming, plain=True)
@@ -517,6 +563,8 @@ class Bench:
         needed = ("requests", "landings", "clears", "cancels", "outliers", "reacquires", "bound_hits", "retunes",
                   "discards", "deferred_discards", "undecided", "held", "loop_off", "hold_mode", "resets")
         missing = [name for name in needed if self.stats[name] == 0]
+        if self.largest_offset < 1023:
+            missing.append(f"offset at the rail (largest {self.largest_offset})")
         if missing:
             raise SystemExit(f"gen_vectors: {self.tones} tones: no {', '.join(missing)} in the stimulus")
 
