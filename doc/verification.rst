@@ -629,7 +629,7 @@ Tracking loop unit
 
 The settings, mode and hold that a drain must use are driven from 0 to 3 cycles before c_d up to c_d, and other values follow from c_d + 1. The hold level may change at t_r, and a cancel falls 14 cycles before c_d, 2 before, at c_d, 5 after, at t_r - 1, at t_r or inside the pass. Fields whose valid is low carry random values. Drains start 2,048 cycles apart or more, because finishes are at least N_MIN channel samples apart. An unknown bit on an output that the testbench checks is a fault. The testbench prints the first 30 faults and fails at the end of the run when there is any.
 
-The stimulus follows a sequencer: the count K of each window, landings one or two windows after each request (a late one now and then), after-land bits, commits and returns to OFF that cancel, hold the loop and land with a clear, stretches with the loop off, and HOLD stretches. About 6% of the windows get random tags on top of that, and one start in ten is discarded. Each tone has one of five kinds of eta, and its record is built from a resonance that drifts, jumps now and then, and carries outliers at and past the limit, saturation flags, window flags and records at both ends of the 32-bit range. A reset falls in the middle of a drain in each build, and the next access, in the first cycle after it, must read zero. The last 20 drains of each build start from a discarded host landing and run the loop alone with B = 1,023, M = 255 and H = 0, while two tones see e = 32,767 and e = -32,768, so that their offsets reach +1,023 and -1,023 and their estimates the bound. The generator stops when the stimulus lacks a request, landing, clear, cancel, outlier, re-acquisition, bound hit, retune, discard, deferred discard, undecided window, held drain, loop-off window, HOLD window, reset or an offset at the rail.
+The stimulus follows a sequencer: the count K of each window, landings one or two windows after each request (a late one now and then), after-land bits, commits and returns to OFF that cancel, hold the loop and land with a clear, stretches with the loop off, and HOLD stretches. About 6% of the windows get random tags on top of that, and one start in ten is discarded. Each tone has one of five kinds of eta, and its record is built from a resonance that drifts, jumps now and then, and carries outliers at and past the limit, saturation flags, window flags and records at both ends of the 32-bit range. A reset falls in the middle of a drain in each build, and the next access, in the first cycle after it, must read zero. The last 36 windows of each build start from a discarded host landing and run the loop with B = 1,023, M = 255 and H = 0 on two enabled tones, which see e = 32,767 and e = -32,768, so that their offsets reach +1,023 and -1,023 and their estimates the bound. The generator stops when the stimulus lacks a request, landing, clear, cancel, outlier, re-acquisition, bound hit, retune, discard, deferred discard, undecided window, held drain, loop-off window, HOLD window, reset or an offset at the rail.
 
 .. list-table:: One run
    :header-rows: 1
@@ -641,19 +641,19 @@ The stimulus follows a sequencer: the count K of each window, landings one or tw
      - Discards
      - Cancels
    * - 64 tones
-     - 149 (4,745 pairs)
-     - 43
-     - 19,752
-     - 25
-     - 15
+     - 161 (5,129 pairs)
+     - 37
+     - 21,430
+     - 30
+     - 16
    * - 1,024 tones
-     - 78 (39,816 pairs)
-     - 29
-     - 7,994
-     - 9
-     - 2
+     - 94 (48,008 pairs)
+     - 27
+     - 9,878
+     - 12
+     - 5
 
-The run takes 304,434 cycles. ``--seed N`` of the generator gives another stimulus of the same kind.
+The run takes 329,089 cycles. ``--seed N`` of the generator gives another stimulus of the same kind.
 
 RAM wrapper unit
 ----------------

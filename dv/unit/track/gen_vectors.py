@@ -12,7 +12,7 @@ from tbx_model import track  # noqa: E402
 from tbx_model.track import MODE_HOLD, MODE_OFF, MODE_RUN, Settings, Tag, TrackingLoop  # noqa: E402
 
 BUILDS = {64: (140, 6401), 1024: (64, 1025)}
-DIRECTED_WINDOWS = 20
+DIRECTED_WINDOWS = 36
 RAIL_TONES = {1: 32767, 2: -32768}
 TRACK_LEAD = 24
 PRE_CYCLES = 16
@@ -69,7 +69,7 @@ class Bench:
         self.kinds = [str(kind) for kind in self.rng.choice(ETA_KINDS, tones, p=(0.35, 0.15, 0.15, 0.15, 0.2))]
         for tone in RAIL_TONES:
             self.kinds[tone] = "unit_q"
-        self.directed_from = windows - DIRECTED_WINDOWS
+        self.directed_from = windows
         self.largest_offset = 0
         self.resonance = self.rng.normal(0, 400, tones)
         self.settings = Settings(scale=4, gain=1, bound=16, outlier_limit=1500, outlier_runs=3, step=2,
@@ -85,7 +85,6 @@ class Bench:
         self.host_off = False
         self.on_at = None
         self.hold = False
-        self.starts = []
 
     def emit(self, text):
         self.lines.append(text)
@@ -530,7 +529,7 @@ class Bench:
         self.check_stimulus()
 
     def start_rails(self):
-        """Clear the loop with a discarded host landing and run it alone, so that two tones reach the rails."""
+        """Clear the loop with a discarded host landing and run two tones alone until they reach the rails."""
         self.mode = MODE_RUN
         self.loop_on = True
         self.land_at = None
@@ -540,8 +539,8 @@ class Bench:
         self.hold = False
         self.emit("hold 0")
         self.discard_now(Window(Tag(track=True, count=self.count, clear=True)))
-        for tone in RAIL_TONES:
-            self.write(tone, track.WORD_ENABLE, 1)
+        for tone in range(self.tones):
+            self.write(tone, track.WORD_ENABLE, int(tone in RAIL_TONES))
 
     def reset_in(self, window, upcoming, number):
         """Drain a window, reset in the middle of it, and access the region in the first cycle after."""
