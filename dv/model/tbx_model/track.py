@@ -151,6 +151,7 @@ class TrackingLoop:
         self.reset()
 
     def reset(self):
+        """State and parameters of every tone as after reset."""
         self.state = [ToneState() for _ in range(self.tones)]
         self.parameters = [ToneParameters() for _ in range(self.tones)]
         self.in_flight = False
@@ -159,6 +160,7 @@ class TrackingLoop:
 
     # Per-tone region
     def region_write(self, tone, word, value):
+        """Write word 0 (eta) or 1 (enable) of a tone's region."""
         parameters = self.parameters[tone]
         if word == WORD_ETA:
             parameters.eta_re = signed(value, ETA_BITS)
@@ -169,6 +171,7 @@ class TrackingLoop:
             raise ValueError(f"word {word} of the per-tone region is read-only")
 
     def region_read(self, tone, word):
+        """Word 0 to 3 of a tone's region as a 32-bit read returns it."""
         parameters = self.parameters[tone]
         state = self.state[tone]
         if word == WORD_ETA:
@@ -191,6 +194,7 @@ class TrackingLoop:
         return self.state[tone].decided
 
     def state_of(self, tone):
+        """(p, a, f, r) of a tone."""
         state = self.state[tone]
         return state.applied, state.decided, state.estimate, state.run
 
