@@ -12,6 +12,7 @@ module tbx_desc_fifo
     input  req_t                                  push,
     input  logic                                  pop,
     output rsp_t                                  head,
+    output rsp_t                                  next,
     output logic                                  next_first,
     output logic [$clog2(CFG.desc_depth + 1)-1:0] count
 );
@@ -59,9 +60,10 @@ module tbx_desc_fifo
     end
   end
 
-  // Head, and first-of-epoch of the entry behind it
+  // Head, and the entry behind it, which is valid while two or more are held
   assign read_after = advance(read_pointer);
   assign head = slot[read_pointer];
+  assign next = slot[read_after];
   assign next_first = (count > COUNT_BITS'(1)) && slot[read_after].first;
 
 `ifndef SYNTHESIS
