@@ -6,21 +6,26 @@ module tbx_demod
     parameter cfg_t CFG    = CFG_PRODUCT,
     parameter type  refs_t = struct packed {ref_sign_t [CFG.tones-1:0] sign; sideband_t sideband;},
     parameter type  req_t  = anly_out_t,
-    parameter type  rsp_t  = rec_t
+    parameter type  rsp_t  = rec_t,
+    parameter int unsigned TRACK_LATENCY = 12
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  tick_t      tick,
-    input  refs_t      refs,
-    input  req_t       anly,
-    input  desc_push_t desc_push,
-    input  time_flush_t flush,
-    output logic       frame_ready,
-    input  logic       frame_take,
-    output rsp_t       rec,
-    output logic       drop_event,
-    output logic       abort_event,
-    output logic       saturated_event
+    input  logic           clk,
+    input  logic           rst_n,
+    input  tick_t          tick,
+    input  refs_t          refs,
+    input  req_t           anly,
+    input  desc_push_t     desc_push,
+    input  time_flush_t    flush,
+    output logic           drain_soon,
+    output drain_pair_t    drain,
+    input  track_pair_t    track_in,
+    output track_discard_t discard,
+    output logic           frame_ready,
+    input  logic           frame_take,
+    output rsp_t           rec,
+    output logic           drop_event,
+    output logic           abort_event,
+    output logic           saturated_event
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -33,11 +38,29 @@ module tbx_demod
   localparam logic [CLOSE_BITS-1:0] CLOSE_LAST = CLOSE_BITS'(1);
   localparam int unsigned READ_LATENCY = 3;
 
-  typedef struct packed {
-    logic                       sat;
-    logic signed [ACC_BITS-1:0] q;
-    logic signed [ACC_BITS-1:0] i;
-  } result_t;
+  // Drain timing in cycles from its first pair
+  localparam int unsigned PAIRS = TONES / 2;
+  localparam int unsigned READY_CYCLE = PAIRS + TRACK_LEAD;
+  localparam int unsigned DRAIN_CYCLE_BITS = $clog2(READY_CYCLE + 1);
+  localparam logic [DRAIN_CYCLE_BITS-1:0] LAST_PAIR = DRAIN_CYCLE_BITS'(PAIRS - 1);
+  localparam logic [DRAIN_CYCLE_BITS-1:0] READY_AT = DRAIN_CYCLE_BITS'(READY_CYCLE);
+  localparam int unsigned TRACK_LATENCY_MAX = 20;
+  localparam int unsigned SOON_LEAD = 4;
+  localparam int unsigned SOON_BITS = $clog2(SOON_LEAD + 1);
+  localparam logic [CLOSE_BITS-1:0] CLOSE_SOON = CLOSE_BITS'(SOON_LEAD / 2 + 1);
+
+  // Size the discard queue for the restarts that fit into one drain's hold, plus a full
+  // descriptor FIFO at a counter load. Restarts are at least DELAY_MIN + START_GUARD + 1 channel
+  // samples apart, and a drain holds discards for up to HOLD_SAMPLES channel samples.
+  localparam int unsigned HOLD_SAMPLES = FLAG_REACH_AFTER + TONES / 4 + TRACK_LEAD / 2 + 1;
+  localparam int unsigned HELD_ABORTS = HOLD_SAMPLES / (DELAY_MIN + START_GUARD + 1) + 1;
+  localparam int unsigned DISCARD_DEPTH = 2 ** $clog2(HELD_ABORTS + CFG.desc_depth);
+  localparam int unsigned DISCARD_POINTER_BITS = $clog2(DISCARD_DEPTH);
+  localparam int unsigned DISCARD_COUNT_BITS = $clog2(DISCARD_DEPTH + 1);
+
+  typedef logic [DRAIN_CYCLE_BITS-1:0] drain_cycle_t;
+  typedef logic [DISCARD_POINTER_BITS-1:0] discard_pointer_t;
+  typedef logic [DISCARD_COUNT_BITS-1:0] discard_count_t;
 
   typedef enum logic [1:0] {
     BANK_FREE = 2'd0,
@@ -54,7 +77,12 @@ module tbx_demod
   logic                              clip_recent;
   logic                              flags_final;
   desc_t                             desc_head;
+  // Only the landing tag of the entry behind the head is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t                             desc_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              next_first;
+  logic                              next_land;
   logic        [DESC_COUNT_BITS-1:0] desc_count;
   logic                              win_open;
   logic                              win_overrange;
@@ -75,18 +103,33 @@ module tbx_demod
   logic                              take;
   logic                              pend_active;
   logic                              pend_bank;
-  logic                              pend_drained;
-  logic                              pend_flagged;
   logic                              complete;
   logic                              drop;
-  result_t                           drain_low;
-  result_t                           drain_high;
+  logic        [                2:0] flags_now;
+  logic        [      SOON_BITS-1:0] soon_left;
+  logic                              drain_start;
+  logic                              draining;
+  drain_cycle_t                      drain_cycle;
+  logic                              drain_valid;
+  track_tag_t                        drain_tag;
+  logic                              drain_after_land;
+  logic        [                2:0] drain_flags;
+  acc_result_t                       dump_low;
+  acc_result_t                       dump_high;
   logic                              drain_active;
   logic                              drain_done;
   logic                              drain_saturated;
   logic                              read_done;
   logic        [DESC_COUNT_BITS-1:0] discard_left;
   logic                              discard_now;
+  logic                              discard_in;
+  logic                              discard_release;
+  logic                              discard_push;
+  logic                              discard_pop;
+  track_tag_t                        discard_slot    [DISCARD_DEPTH];
+  discard_pointer_t                  discard_write;
+  discard_pointer_t                  discard_read;
+  discard_count_t                    discard_count;
 
   // Markers of this index, acted on in its first cycle
   // After a counter load the sideband still in the loop belongs to the old phase, so it is held
@@ -110,9 +153,12 @@ module tbx_demod
       .push(desc_push),
       .pop((step && ends) || discard_now),
       .head(desc_head),
+      .next(desc_next),
       .next_first(next_first),
       .count(desc_count)
   );
+
+  assign next_land = (desc_count > DESC_COUNT_BITS'(1)) && desc_next.tag.land;
 
   // Pop the descriptors of the windows a counter load discards, one per cycle
   assign discard_now = flush.discard ? (desc_count != '0) : (discard_left != '0);
@@ -124,6 +170,45 @@ module tbx_demod
       discard_left <= desc_count - DESC_COUNT_BITS'(discard_now);
     end else if (discard_now) begin
       discard_left <= discard_left - 1'b1;
+    end
+  end
+
+  // Hand discarded windows to the loop in the order they started
+  // A discard that comes while a completed window waits for its drain, or is being drained, is
+  // queued until the cycle after that drain's last cycle.
+  assign discard_in      = abort_step || discard_now;
+  assign discard_release = !pend_active || complete;
+  assign discard_pop     = discard_release && (discard_count != '0);
+  assign discard_push    = discard_in && !(discard_release && (discard_count == '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_write <= '0;
+      discard_read  <= '0;
+      discard_count <= '0;
+      discard       <= '0;
+    end else begin
+      if (discard_push) begin
+        discard_write <= discard_write + 1'b1;
+      end
+      if (discard_pop) begin
+        discard_read <= discard_read + 1'b1;
+      end
+      discard_count <= discard_count + DISCARD_COUNT_BITS'(discard_push)
+          - DISCARD_COUNT_BITS'(discard_pop);
+
+      discard.valid <= discard_release && (discard_in || (discard_count != '0));
+      discard.win   <= '{
+          tag: discard_pop ? discard_slot[discard_read] : desc_head.tag,
+          after_land: 1'b0,
+          win_flags: '0
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (discard_push) begin
+      discard_slot[discard_write] <= desc_head.tag;
     end
   end
 
@@ -203,22 +288,88 @@ module tbx_demod
           win_flags: '0,
           sweep: desc_head.sweep,
           first: desc_head.first,
-          format: 1'b0
+          format: desc_head.tag.track
       };
     end
     if (flags_final) begin
-      bank_hdr[pend_bank].win_flags[FLAG_OVERRANGE] <= close_overrange;
-      bank_hdr[pend_bank].win_flags[FLAG_CLIP]      <= close_clip;
-      bank_hdr[pend_bank].win_flags[FLAG_RECONFIG]  <= close_reconfig || marker.abort_win
-          || flush.discard;
+      bank_hdr[pend_bank].win_flags[2:0] <= flags_now;
     end
   end
+
+  // Final flags, which take an abort or a counter load in their last cycle
+  assign flags_now[FLAG_OVERRANGE] = close_overrange;
+  assign flags_now[FLAG_CLIP]      = close_clip;
+  assign flags_now[FLAG_RECONFIG]  = close_reconfig || marker.abort_win || flush.discard;
+
+  // Announce the drain four cycles ahead
+  // The drain starts exactly SOON_LEAD cycles after the announcement, even when a counter load
+  // shortens a channel sample in between and the flags become final a cycle early, so the loop
+  // can rely on the lead for its own memory.
+  assign drain_soon = step && (close_left == CLOSE_SOON);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soon_left <= '0;
+    end else if (drain_soon) begin
+      soon_left <= SOON_BITS'(SOON_LEAD);
+    end else if (soon_left != '0) begin
+      soon_left <= soon_left - 1'b1;
+    end
+  end
+
+  assign drain_start = soon_left == SOON_BITS'(1);
+
+  // Count the drain from its first pair to the cycle before its frame is offered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining    <= 1'b0;
+      drain_cycle <= '0;
+    end else if (drain_start) begin
+      draining    <= 1'b1;
+      drain_cycle <= DRAIN_CYCLE_BITS'(1);
+    end else if (draining) begin
+      draining    <= drain_cycle != READY_AT;
+      drain_cycle <= drain_cycle + 1'b1;
+    end
+  end
+
+  assign drain_valid = drain_start || (draining && (drain_cycle <= LAST_PAIR));
+
+  // Window as the loop sees it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_tag        <= '0;
+      drain_after_land <= 1'b0;
+      drain_flags      <= '0;
+    end else begin
+      if (finish_step) begin
+        drain_tag        <= desc_head.tag;
+        drain_after_land <= marker.start && next_land;
+      end
+      if (flags_final) begin
+        drain_flags <= flags_now;
+      end
+    end
+  end
+
+  assign drain = '{
+          valid: drain_valid,
+          first: drain_start,
+          last: draining && (drain_cycle == LAST_PAIR),
+          win: '{
+              tag: drain_tag,
+              after_land: drain_after_land,
+              win_flags: flags_final ? flags_now : drain_flags
+          },
+          high: dump_high,
+          low: dump_low
+      };
 
   // Accumulators and dump registers
   tbx_demod_acc #(
       .CFG  (CFG),
       .req_t(chan_word_t),
-      .rsp_t(result_t)
+      .rsp_t(acc_result_t)
   ) u_acc (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -228,9 +379,9 @@ module tbx_demod
       .cmd_clear     (step && marker.start),
       .cmd_accumulate(cmd_accumulate),
       .cmd_dump      (finish_step),
-      .drain_shift   (drain_active),
-      .drain_low     (drain_low),
-      .drain_high    (drain_high)
+      .drain_shift   (drain_valid),
+      .drain_low     (dump_low),
+      .drain_high    (dump_high)
   );
 
   // Bank selection
@@ -239,7 +390,7 @@ module tbx_demod
   assign any_wait    = (bank_state[0] == BANK_WAIT) || (bank_state[1] == BANK_WAIT);
   assign frame_ready = any_wait;
   assign take        = frame_take && any_wait;
-  assign complete    = pend_active && pend_drained && pend_flagged;
+  assign complete    = draining && (drain_cycle == READY_AT);
   assign drop        = complete && any_wait && !take;
 
   // Next bank states
@@ -273,8 +424,6 @@ module tbx_demod
       end
       pend_active     <= 1'b0;
       pend_bank       <= 1'b0;
-      pend_drained    <= 1'b0;
-      pend_flagged    <= 1'b0;
       drop_event      <= 1'b0;
       saturated_event <= 1'b0;
     end else begin
@@ -282,31 +431,24 @@ module tbx_demod
       drop_event      <= drop;
       saturated_event <= drain_done && drain_saturated;
       if (finish_step) begin
-        pend_active  <= 1'b1;
-        pend_bank    <= fill_bank;
-        pend_drained <= 1'b0;
-        pend_flagged <= 1'b0;
+        pend_active <= 1'b1;
+        pend_bank   <= fill_bank;
       end else if (complete) begin
         pend_active <= 1'b0;
-      end else begin
-        pend_drained <= pend_drained || drain_done;
-        pend_flagged <= pend_flagged || flags_final;
       end
     end
   end
 
-  // Result banks and reader
+  // Result banks and reader, written with the pairs as they return from the loop
   tbx_result_buf #(
       .CFG  (CFG),
-      .req_t(result_t),
+      .req_t(track_pair_t),
       .rsp_t(rsp_t)
   ) u_result_buf (
       .clk            (clk),
       .rst_n          (rst_n),
-      .drain_start    (finish_step),
-      .drain_bank     (fill_bank),
-      .drain_low      (drain_low),
-      .drain_high     (drain_high),
+      .drain_bank     (pend_bank),
+      .pair           (track_in),
       .drain_active   (drain_active),
       .drain_done     (drain_done),
       .drain_saturated(drain_saturated),
@@ -317,10 +459,60 @@ module tbx_demod
       .rec            (rec)
   );
 
+  if (TRACK_LATENCY < 1 || TRACK_LATENCY > TRACK_LATENCY_MAX) begin : g_latency_check
+    $error("tbx_demod: the loop must return the pairs 1 to %0d cycles after the drain",
+           TRACK_LATENCY_MAX);
+  end
+
 `ifndef SYNTHESIS
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+  } pair_marks_t;
+
   logic [$clog2(TONES)-1:0] records_seen;
   logic                     streaming;
   logic                     tick_unused;
+  pair_marks_t              drained        [TRACK_LATENCY];
+  int unsigned              since_start;
+  logic                     returned;
+
+  // Drained pairs as they should come back from the loop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < TRACK_LATENCY; k++) begin
+        drained[k] <= '0;
+      end
+    end else begin
+      drained[0] <= '{valid: drain.valid, first: drain.first, last: drain.last};
+      for (int k = 1; k < TRACK_LATENCY; k++) begin
+        drained[k] <= drained[k-1];
+      end
+    end
+  end
+
+  // Note the last pair written since the finish
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      returned <= 1'b0;
+    end else if (finish_step) begin
+      returned <= 1'b0;
+    end else if (drain_done) begin
+      returned <= 1'b1;
+    end
+  end
+
+  // Cycles since the last drain started
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start <= READY_CYCLE + 1;
+    end else if (drain_start) begin
+      since_start <= 1;
+    end else if (since_start <= READY_CYCLE) begin
+      since_start <= since_start + 1;
+    end
+  end
 
   // Records seen since the last take
   always_ff @(posedge clk or negedge rst_n) begin
@@ -375,6 +567,72 @@ module tbx_demod
   assert property (@(posedge clk) disable iff (!rst_n)
     drain_active |-> pend_active && (bank_state[pend_bank] == BANK_FILL))
   else $error("drain writes a bank that waits or is read");
+
+  a_pairs_for_filling_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_valid |-> pend_active && (bank_state[pend_bank] == BANK_FILL))
+  else $error("pairs leave the dump registers while their bank is not filling");
+
+  a_drain_when_flags_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_start |-> pend_active && (flags_final || $past(flags_final)))
+  else $error("drain started away from the cycle its window's flags became final");
+
+  a_drain_after_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_soon |-> ##SOON_LEAD drain_start)
+  else $error("drain did not start %0d cycles after drain_soon", SOON_LEAD);
+
+  a_drain_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_start |-> $past(drain_soon, SOON_LEAD))
+  else $error("drain started without drain_soon");
+
+  a_dump_kept_until_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    finish_step |-> !draining && (soon_left == '0) && (close_left == '0))
+  else $error("finish overwrites the dump registers before their drain");
+
+  a_pairs_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_in.valid == drained[TRACK_LATENCY-1].valid
+        && (!track_in.valid || (track_in.first == drained[TRACK_LATENCY-1].first
+        && track_in.last == drained[TRACK_LATENCY-1].last)))
+  else $error("pairs from the loop are not the drained pairs of %0d cycles before", TRACK_LATENCY);
+
+  a_complete_at_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) complete == (since_start == READY_CYCLE))
+  else $error("window completed away from %0d cycles after its drain started", READY_CYCLE);
+
+  a_offered_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_start |-> ##(READY_CYCLE + 1) frame_ready)
+  else $error("frame not offered in the cycle after its drain ended");
+
+  a_ready_rises_at_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(frame_ready) |-> $past(complete))
+  else $error("frame_ready rose without a completed window");
+
+  a_written_before_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) complete |-> returned)
+  else $error("window completed before the loop returned its last pair");
+
+  a_discard_held_by_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) discard.valid |-> $past(discard_release))
+  else $error("discard handed over while a completed window before it is pending");
+
+  a_discard_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    discard_push && !discard_pop |-> discard_count != DISCARD_COUNT_BITS'(DISCARD_DEPTH))
+  else $error("discard queue overflow");
+
+  a_discards_before_next_window :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_step |-> discard_count == '0)
+  else $error("window finished while discards before it still wait");
+
+  a_discard_every_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    discard_in && discard_release && (discard_count == '0) |=> discard.valid)
+  else $error("discarded window not handed over in the next cycle");
 
   a_single_wait :
   assert property (@(posedge clk) disable iff (!rst_n)

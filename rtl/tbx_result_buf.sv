@@ -3,20 +3,14 @@
 module tbx_result_buf
   import tbx_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_PRODUCT,
-    parameter type req_t = struct packed {
-      logic                       sat;
-      logic signed [ACC_BITS-1:0] q;
-      logic signed [ACC_BITS-1:0] i;
-    },
-    parameter type rsp_t = rec_t
+    parameter cfg_t CFG   = CFG_PRODUCT,
+    parameter type  req_t = track_pair_t,
+    parameter type  rsp_t = rec_t
 ) (
     input  logic       clk,
     input  logic       rst_n,
-    input  logic       drain_start,
     input  logic       drain_bank,
-    input  req_t       drain_low,
-    input  req_t       drain_high,
+    input  req_t       pair,
     output logic       drain_active,
     output logic       drain_done,
     output logic       drain_saturated,
@@ -32,7 +26,7 @@ module tbx_result_buf
   localparam int unsigned WORDS = TONES / 2;
   localparam int unsigned WORD_ADDR_BITS = $clog2(WORDS);
   localparam int unsigned TONE_BITS = $clog2(TONES);
-  localparam int unsigned RESULT_BITS = $bits(req_t);
+  localparam int unsigned RESULT_BITS = $bits(track_result_t);
   localparam int unsigned WORD_BITS = 2 * RESULT_BITS;
   localparam logic [WORD_ADDR_BITS-1:0] LAST_WORD = WORD_ADDR_BITS'(WORDS - 1);
   localparam logic [TONE_BITS-1:0] LAST_TONE = TONE_BITS'(TONES - 1);
@@ -40,50 +34,69 @@ module tbx_result_buf
   typedef logic [WORD_ADDR_BITS-1:0] word_addr_t;
   typedef logic [TONE_BITS-1:0] tone_t;
 
-  logic                       drain_bank_q;
-  word_addr_t                 drain_addr;
-  logic                       read_active;
-  logic                       read_bank_q;
-  tone_t                      read_tone;
-  frame_hdr_t                 hdr;
-  logic                       fetch_valid;
-  logic                       fetch_bank;
-  tone_t                      fetch_tone;
-  req_t                       upper;
-  req_t                       tone_result;
-  logic                       ram_en       [BANKS];
-  logic                       ram_we       [BANKS];
-  word_addr_t                 ram_addr     [BANKS];
-  logic       [WORD_BITS-1:0] ram_wdata;
-  logic       [WORD_BITS-1:0] ram_rdata    [BANKS];
-  logic       [WORD_BITS-1:0] fetched;
-  logic                       rec_valid;
-  logic                       rec_first;
-  logic                       rec_last;
-  frame_hdr_t                 rec_hdr;
-  req_t                       rec_result;
+  logic                          drain_bank_q;
+  logic                          drain_first;
+  logic                          drain_last;
+  track_result_t                 drain_low;
+  track_result_t                 drain_high;
+  word_addr_t                    drain_addr;
+  logic                          read_active;
+  logic                          read_bank_q;
+  tone_t                         read_tone;
+  frame_hdr_t                    hdr;
+  logic                          fetch_valid;
+  logic                          fetch_bank;
+  tone_t                         fetch_tone;
+  track_result_t                 upper;
+  track_result_t                 tone_result;
+  logic                          ram_en       [BANKS];
+  logic                          ram_we       [BANKS];
+  word_addr_t                    ram_addr     [BANKS];
+  logic          [WORD_BITS-1:0] ram_wdata;
+  logic          [WORD_BITS-1:0] ram_rdata    [BANKS];
+  logic          [WORD_BITS-1:0] fetched;
+  logic                          rec_valid;
+  logic                          rec_first;
+  logic                          rec_last;
+  frame_hdr_t                    rec_hdr;
+  track_result_t                 rec_result;
+  logic          [          7:0] rec_flags;
 
-  // Drain sequencer, two tones a cycle
+  // Take the pairs into a register before the banks
+  // They arrive from another unit, so the bank inputs start from flops here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_active    <= 1'b0;
-      drain_bank_q    <= 1'b0;
+      drain_active <= 1'b0;
+      drain_bank_q <= 1'b0;
+      drain_first  <= 1'b0;
+      drain_last   <= 1'b0;
+    end else begin
+      drain_active <= pair.valid;
+      drain_bank_q <= drain_bank;
+      drain_first  <= pair.valid && pair.first;
+      drain_last   <= pair.valid && pair.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair.valid) begin
+      drain_low  <= pair.low;
+      drain_high <= pair.high;
+    end
+  end
+
+  // Write address, saturation of the window and the end of its pairs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       drain_addr      <= '0;
       drain_done      <= 1'b0;
       drain_saturated <= 1'b0;
     end else begin
-      drain_done <= drain_active && (drain_addr == LAST_WORD);
-      if (drain_start) begin
-        drain_active    <= 1'b1;
-        drain_bank_q    <= drain_bank;
-        drain_addr      <= '0;
-        drain_saturated <= 1'b0;
-      end else if (drain_active) begin
-        drain_addr      <= drain_addr + 1'b1;
-        drain_saturated <= drain_saturated || drain_low.sat || drain_high.sat;
-        if (drain_addr == LAST_WORD) begin
-          drain_active <= 1'b0;
-        end
+      drain_done <= drain_last;
+      if (drain_active) begin
+        drain_addr <= drain_last ? '0 : drain_addr + 1'b1;
+        drain_saturated <= (drain_saturated && !drain_first) || drain_low.acc.sat
+            || drain_high.acc.sat;
       end
     end
   end
@@ -151,11 +164,11 @@ module tbx_result_buf
 
   // Even tones come from the RAM, odd tones from the held upper half
   assign fetched = ram_rdata[fetch_bank];
-  assign tone_result = fetch_tone[0] ? upper : req_t'(fetched[RESULT_BITS-1:0]);
+  assign tone_result = fetch_tone[0] ? upper : track_result_t'(fetched[RESULT_BITS-1:0]);
 
   always_ff @(posedge clk) begin
     if (fetch_valid && !fetch_tone[0]) begin
-      upper <= req_t'(fetched[WORD_BITS-1:RESULT_BITS]);
+      upper <= track_result_t'(fetched[WORD_BITS-1:RESULT_BITS]);
     end
   end
 
@@ -179,15 +192,18 @@ module tbx_result_buf
     end
   end
 
+  assign rec_flags = (8'(rec_result.acc.sat) << FLAG_SATURATED)
+      | (8'(rec_result.retune) << FLAG_RETUNE);
+
   assign rec = '{
           valid: rec_valid,
           first: rec_first,
           last: rec_last,
           hdr: rec_hdr,
-          i: rec_result.i,
-          q: rec_result.q,
-          flags: 8'(rec_result.sat) << FLAG_SATURATED,
-          offset: '0
+          i: rec_result.acc.i,
+          q: rec_result.acc.q,
+          flags: rec_flags,
+          offset: rec_result.offset
       };
 
 `ifndef SYNTHESIS
@@ -196,9 +212,24 @@ module tbx_result_buf
     drain_active && read_active |-> drain_bank_q != read_bank_q)
   else $error("drain and reader on the same bank");
 
-  a_no_drain_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_start |-> !drain_active)
-  else $error("drain started while draining");
+  a_drain_first_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_active |-> drain_first == (drain_addr == '0))
+  else $error("first pair written at address %0d", drain_addr);
+
+  a_drain_last_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_active |-> drain_last == (drain_addr == LAST_WORD))
+  else $error("last pair written at address %0d", drain_addr);
+
+  a_drain_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_active && !drain_last |=> drain_active)
+  else $error("gap in the pairs of a window");
+
+  a_drain_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_active && !drain_last |=> drain_bank_q == $past(drain_bank_q))
+  else $error("bank changed within the pairs of a window");
 
   a_no_read_restart :
   assert property (@(posedge clk) disable iff (!rst_n) read_start |-> !read_active)
