@@ -2,7 +2,8 @@
 """Write stimulus and expected frames for the tbx_demod unit test.
 
 The expected values come from a model of the Demodulation, Window sequencing,
-Window descriptors, Window flags and Frames sections of doc/datapath.rst.
+Window descriptors, Window flags and Frames sections of doc/datapath.rst, and of
+the drain and discard hand-over of its Resonance tracking section.
 """
 
 import argparse
@@ -17,6 +18,7 @@ ACC_MAX = (1 << 31) - 1
 ACC_MIN = -(1 << 31)
 FLAG_REACH_BEFORE = 40
 FLAG_REACH_AFTER = 36
+TRACK_LEAD = 24
 
 # Counter load: sideband held off for D + 32 indices at the shortest reference delay, first
 # window start 64 indices after the load
@@ -46,6 +48,7 @@ class Timeline:
         self.data = []
         self.pushes = {}
         self.loads = []
+        self.short = set()
         self.held = set()
         self.epoch = 0
         self.length = 0
@@ -70,19 +73,25 @@ class Timeline:
         self.ensure(index)
         self.ovr[index] = 1
 
-    def load(self, index):
-        """Load the counter so that index is the first on the new scale."""
+    def load(self, index, short=False):
+        """Load the counter so that index is the first on the new scale.
+
+        A short load leaves the index before it one cycle long, as a load that changes C mod 8 does.
+        """
         self.ensure(index + LOAD_HOLD)
         self.loads.append(index)
         self.held.update(range(index, index + LOAD_HOLD))
+        if short:
+            self.short.add(index - 1)
 
     def seen(self, index):
         """Sideband as the demodulators act on it."""
         return 0 if index in self.held else self.sideband[index]
 
     def control(self, index):
-        """Load in the second cycle of this index (bit 0), sideband held (bit 1)."""
-        return int(index + 1 in self.loads) | (int(index in self.held) << 1)
+        """Load in the last cycle of this index (bit 0), sideband held (bit 1), one cycle long (bit 2)."""
+        return (int(index + 1 in self.loads) | (int(index in self.held) << 1)
+                | (int(index in self.short) << 2))
 
     def push(self, index, first, n, phase=None):
         if first:
@@ -93,10 +102,28 @@ class Timeline:
             "timestamp": self.rng.getrandbits(40) << 3,
             "sweep": self.rng.getrandbits(16) if self.rng.random() < 0.5 else 0,
             "first": int(first),
+            "tag": random_tag(self.rng),
             "phase": self.rng.getrandbits(1) if phase is None else phase,
         }
         assert index not in self.pushes
         self.pushes[index] = desc
+
+
+def random_tag(rng):
+    """Tracking tag of a descriptor, packed as track_tag_t: track, count, land, clear."""
+    track = rng.getrandbits(1)
+    count = rng.getrandbits(4)
+    land = int(rng.random() < 0.4)
+    clear = rng.getrandbits(1)
+    return (track << 6) | (count << 2) | (land << 1) | clear
+
+
+def tag_track(tag):
+    return (tag >> 6) & 1
+
+
+def tag_land(tag):
+    return (tag >> 1) & 1
 
 
 def random_payload(rng, tones):
@@ -222,6 +249,7 @@ def build_scenario(tones, rng, saturation_len, short_len):
     if short_len > 0:
         short_windows(line, e + 200, short_len, start_window, boundary, stop)
     counter_loads(line, line.length, n, start_window, boundary, stop)
+    discard_timing(line, line.length, n, start_window, boundary, stop)
     return line
 
 
@@ -244,15 +272,18 @@ def counter_loads(line, a, n, start_window, boundary, stop):
     """Counter loads at the first and last index of a closing window's reach, and one beyond.
 
     Each load discards the window open at it. A clip and a finish that arrive while the
-    sideband is held must change nothing.
+    sideband is held must change nothing. The short loads leave index e + 34, e + 35 or e + 36 one
+    cycle long, which moves the flags of the closing window, but not its drain, a cycle earlier.
     """
     start_window(a, True)
     boundary(a + n)
-    for offset in (1, FLAG_REACH_AFTER, FLAG_REACH_AFTER + 1):
+    reach = FLAG_REACH_AFTER
+    for offset, short in ((1, False), (reach - 1, True), (reach, False), (reach, True), (reach + 1, True),
+                          (reach + 1, False)):
         e = a + 2 * n
         boundary(e)
         load = e + offset
-        line.load(load)
+        line.load(load, short)
         line.mark(load + 2, CLIP)
         line.mark(load + 10, FINISH)
         a = load + LOAD_RESTART
@@ -265,6 +296,46 @@ def counter_loads(line, a, n, start_window, boundary, stop):
     e = a + 2 * n
     line.ensure(e - 1)
     stop(e, 200)
+
+
+def drain_span(tones):
+    """Indices from a finish to the last cycle of its drain, which is the first cycle of this index."""
+    return FLAG_REACH_AFTER + (tones // 2 + TRACK_LEAD) // 2
+
+
+def discard_timing(line, a, n, start_window, boundary, stop):
+    """Discards with no drain pending, and discards held behind a drain.
+
+    A restart far from any finish and a load that finds two descriptors are handed over at once.
+    A restart during a drain waits for it, and a load whose first discard falls in the drain's
+    last cycle pushes and pops the queue in that cycle.
+    """
+    span = drain_span(line.tones)
+    start_window(a, True)
+    e = a + n
+    boundary(e)
+    restart = e + span + 200
+    line.mark(restart, ABORT)
+    start_window(restart, True)
+
+    e = restart + n
+    boundary(e)
+    restart = e + span // 2
+    line.mark(restart, ABORT)
+    start_window(restart, True)
+    load = e + span
+    line.mark(load + 1, START)
+    line.push(load - 1, True, n)
+    line.load(load)
+
+    a = load + LOAD_RESTART
+    start_window(a, True)
+    e = a + n
+    boundary(e)
+    line.mark(e + n, START)
+    line.push(e + n - 2, False, n)
+    line.load(e + n - 1)
+    line.extend(200, "zero")
 
 
 def payloads(line, rng):
@@ -306,9 +377,13 @@ def demodulate(line, data):
     cached_signs = None
     cached_factors = None
 
+    discards = []
     loads = set(line.loads)
     for index in range(line.length):
         if index in loads:
+            for position, desc in enumerate(fifo):
+                discards.append({"tag": desc["tag"], "index": index, "position": position,
+                                 "prior": len(completed)})
             aborts += len(fifo)
             fifo.clear()
             open_window = False
@@ -332,10 +407,13 @@ def demodulate(line, data):
                     "e": index,
                     "start_at_end": bool(bits & START),
                     "next_first": bool(bits & START) and fifo[0]["first"] == 1,
+                    "after_land": int(bool(bits & START) and tag_land(fifo[0]["tag"]) == 1),
                     "load": False,
                 })
                 seq += 1
             else:
+                discards.append({"tag": desc["tag"], "index": index, "position": 0,
+                                 "prior": len(completed)})
                 aborts += 1
             open_window = False
         if bits & START:
@@ -362,7 +440,7 @@ def demodulate(line, data):
         sat |= (sum_i != sat32(sum_i)) | (sum_q != sat32(sum_q))
         acc_i = sat32(sum_i)
         acc_q = sat32(sum_q)
-    return completed, aborts
+    return completed, discards, aborts
 
 
 def window_flags(line, window):
@@ -418,11 +496,12 @@ def write_stimulus(path, line, data):
             for c, (re, im) in enumerate(chan):
                 word |= (((im & 0xFFFF) << 16) | (re & 0xFFFF)) << (32 * c)
             desc = line.pushes.get(index)
+            assert desc is None or index not in line.short, f"descriptor pushed in the short index {index}"
             if desc is None:
-                push = "0 0 0 0 0 0 0"
+                push = "0 0 0 0 0 0 0 0"
             else:
                 push = (f"1 {desc['phase']:x} {desc['epoch']:x} {desc['n']:x} {desc['timestamp']:x} "
-                        f"{desc['sweep']:x} {desc['first']:x}")
+                        f"{desc['sweep']:x} {desc['first']:x} {desc['tag']:x}")
             out.write(f"{count} {line.sideband[index]:x} {line.ovr[index]:x} {line.control(index):x} {push} "
                       f"{word:x} {signs:x}\n")
             runs += 1
@@ -430,12 +509,15 @@ def write_stimulus(path, line, data):
     return runs
 
 
-def write_frames(path, line, frames, tones):
+def write_windows(path, windows, policies, tones):
+    """Every completed window: its header, whether it is taken, its drain fields, then its tones."""
     with path.open("w") as out:
-        for window in frames:
+        for window, (kind, _) in zip(windows, policies):
             desc = window["desc"]
             out.write(f"{window['seq']:x} {desc['epoch']:x} {desc['timestamp']:x} {desc['n']:x} "
-                      f"{window['flags']:x} {desc['sweep']:x} {desc['first']:x}\n")
+                      f"{window['flags']:x} {desc['sweep']:x} {desc['first']:x} "
+                      f"{tag_track(desc['tag']):x} {int(kind != SKIP):x} {window['e']:x} "
+                      f"{desc['tag']:x} {window['after_land']:x}\n")
             for t in range(tones):
                 i = int(window["i"][t]) & 0xFFFFFFFF
                 q = int(window["q"][t]) & 0xFFFFFFFF
@@ -464,7 +546,8 @@ def main():
     print(f"gen_vectors: {line.length} demodulator indices, {len(line.pushes)} descriptors, "
           f"counter loads at {line.loads}")
 
-    completed, aborts = demodulate(line, data)
+    completed, discards, aborts = demodulate(line, data)
+    assert len(discards) == aborts
     for window in completed:
         window["flags"] = window_flags(line, window)
     policies = take_policies(completed, rng)
@@ -475,16 +558,22 @@ def main():
           f"{drops} dropped, {saturated} saturated")
     for window in completed:
         print(f"  seq {window['seq']:3d}  indices {window['a']:6d} to {window['e'] - 1:6d}  "
-              f"flags {window['flags']:03b}  saturated tones {int(window['sat'].sum())}")
+              f"flags {window['flags']:03b}  after-land {window['after_land']}  "
+              f"saturated tones {int(window['sat'].sum())}")
 
     runs = write_stimulus(args.out / "stim.txt", line, data)
     with (args.out / "takes.txt").open("w") as out:
         for kind, delay in policies:
             out.write(f"{kind} {delay}\n")
-    write_frames(args.out / "frames.txt", line, frames, args.tones)
+    write_windows(args.out / "windows.txt", completed, policies, args.tones)
+    with (args.out / "discards.txt").open("w") as out:
+        for discard in discards:
+            out.write(f"{discard['tag']:x} {discard['index']:x} {discard['position']:x} {discard['prior']:x}\n")
     with (args.out / "counts.txt").open("w") as out:
-        out.write(f"{runs} {len(policies)} {len(frames)} {drops} {aborts} {saturated}\n")
-    print(f"gen_vectors: wrote {runs} stimulus lines and {len(frames)} frames to {args.out}")
+        out.write(f"{runs} {len(policies)} {len(frames)} {drops} {aborts} {saturated} {len(completed)} "
+                  f"{len(discards)}\n")
+    print(f"gen_vectors: wrote {runs} stimulus lines, {len(completed)} windows ({len(frames)} taken) and "
+          f"{len(discards)} discards to {args.out}")
 
 
 if __name__ == "__main__":
