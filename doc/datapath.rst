@@ -455,9 +455,13 @@ Drain
 
 The drain of a completed window now starts when its flags are final. With e the demodulator index of its finish, let c_d be the first cycle of channel sample e + 36. The dump registers hand tones 2k and 2k + 1 to ``tbx_track`` in cycle c_d + k, for k = 0 to T/2 - 1, together with the window's flags (bits 0 to 2, final), its tags and its after-land bit. ``tbx_track`` writes each pair into the result buffer with its I, Q, saturation flag, offset and retune bit. The dump registers are not overwritten before the next finish, at least N channel samples later.
 
+The demodulators announce every drain in cycle c_d - 4, the first cycle of channel sample e + 34. The drain always starts exactly 4 cycles after its announcement. When a counter load leaves channel sample e + 34 or e + 35 one cycle long, c_d is therefore the second cycle of channel sample e + 36, and the flags are final one cycle before the drain starts. Every rule below that names c_d uses this cycle.
+
 Let t_r = c_d + T/2 + 24. The window's frame can be read from the result buffer from cycle t_r + 1 on, and the loop asks for a tracking pass in cycle t_r when the window's decisions move any tone.
 
 A window that is aborted at the demodulators, or discarded at a counter load, is handed to the loop with its tags when it is discarded. When a completed window before it has not yet started its drain, or is still being drained, the discarded window is handed over in the cycle after t_r of that drain instead, so the loop always sees windows in the order in which they started.
+
+A window aborted at demodulator index j is discarded in the first cycle of channel sample j, and the windows that a counter load discards are discarded one per cycle from cycle t_L, so each is handed over in the cycle after that. The loop takes at most one discarded window per cycle. Discarded windows that wait for a drain are handed over one per cycle, in order, from cycle t_r + 1 on, and a window discarded while some still wait is handed over after them.
 
 Offset in force and retune records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
