@@ -7,7 +7,7 @@ module tbx_demod
     parameter type  refs_t = struct packed {ref_sign_t [CFG.tones-1:0] sign; sideband_t sideband;},
     parameter type  req_t  = anly_out_t,
     parameter type  rsp_t  = rec_t,
-    parameter int unsigned TRACK_LATENCY = 12
+    parameter int unsigned TRACK_LATENCY = LAT_TRACK
 ) (
     input  logic           clk,
     input  logic           rst_n,

@@ -75,6 +75,7 @@ package tbx_pkg;
   // TRACK_LEAD counts cycles from the first cycle of a drain to the cycle that asks for a
   // tracking pass, beyond the T / 2 cycles of the drain itself.
   localparam int unsigned TRACK_LEAD = 24;
+  localparam int unsigned LAT_TRACK = 4;
   localparam int unsigned TRACK_COUNT_BITS = 4;
   localparam int unsigned TRACK_OFFSET_BITS = 11;
   localparam int unsigned TRACK_ESTIMATE_BITS = 20;

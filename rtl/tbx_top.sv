@@ -74,6 +74,12 @@ module tbx_top
   pps_cfg_t                       pps_cfg;
   pps_status_t                    pps_status;
   time_flush_t                    time_flush;
+  logic                           drain_soon;
+  drain_pair_t                    drain;
+  track_pair_t                    track_pair;
+  track_discard_t                 track_discard;
+  track_ctl_t                     track_ctl;
+  track_status_t                  track_status;
 
   // Reset release
   tbx_reset_sync u_reset_sync (
@@ -126,7 +132,9 @@ module tbx_top
       .mon_cfg   (mon_cfg),
       .mon_events(mon_events),
       .pps_cfg   (pps_cfg),
-      .pps_status(pps_status)
+      .pps_status(pps_status),
+      .track_ctl (track_ctl),
+      .track_status(track_status)
   );
 
   tbx_time #(
@@ -235,12 +243,30 @@ module tbx_top
       .anly           (anly_out),
       .desc_push      (desc_push),
       .flush          (time_flush),
+      .drain_soon     (drain_soon),
+      .drain          (drain),
+      .track_in       (track_pair),
+      .discard        (track_discard),
       .frame_ready    (frame_ready),
       .frame_take     (frame_take),
       .rec            (demod_rec),
       .drop_event     (drop_event),
       .abort_event    (abort_event),
       .saturated_event(saturated_event)
+  );
+
+  // Resonance tracking on the drain
+  tbx_track #(
+      .CFG(CFG)
+  ) u_track (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .drain     (drain),
+      .drain_soon(drain_soon),
+      .discard   (track_discard),
+      .ctl       (track_ctl),
+      .out       (track_pair),
+      .status    (track_status)
   );
 
   // Output path

@@ -36,7 +36,7 @@ module tbx_track
   // Pipeline stages, a pair on the drain port in cycle c is in stage s in cycle c + s
   localparam int unsigned STAGE_READ = 1;
   localparam int unsigned STAGE_STATE = 3;
-  localparam int unsigned STAGE_OUT = 4;
+  localparam int unsigned STAGE_OUT = LAT_TRACK;
   localparam int unsigned STAGE_RUN = 9;
   localparam int unsigned STAGE_BOUND = 11;
   localparam int unsigned STAGE_WRITE = 14;
