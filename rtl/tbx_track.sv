@@ -51,7 +51,6 @@ module tbx_track
   localparam logic [1:0] WORD_ETA = 2'd0;
   localparam logic [1:0] WORD_ENABLE = 2'd1;
   localparam logic [1:0] WORD_OFFSET = 2'd2;
-  localparam logic [1:0] WORD_ESTIMATE = 2'd3;
 
   typedef logic signed [OFFSET_BITS-1:0] offset_t;
   typedef logic signed [ESTIMATE_BITS-1:0] estimate_t;
@@ -527,7 +526,7 @@ module tbx_track
   assign region_tone_param = region_param_q[region_lane_q];
 
   always_comb begin
-    unique case (region_word_q)
+    case (region_word_q)
       WORD_ETA: region_value = {region_tone_param.eta_im, region_tone_param.eta_re};
       WORD_ENABLE: region_value = APB_DATA_BITS'(region_tone_param.enable);
       WORD_OFFSET:
@@ -535,7 +534,7 @@ module tbx_track
         RECORD_OFFSET_BITS'(shown_decided(region_slot, lockout_q && !cancelled_q, select_q)),
         RECORD_OFFSET_BITS'(offset_t'(region_slot[select_q]))
       };
-      WORD_ESTIMATE: region_value = APB_DATA_BITS'(region_estimate);
+      default: region_value = APB_DATA_BITS'(region_estimate);
     endcase
   end
 
