@@ -1,12 +1,17 @@
 # Frame builder, 16 tones
 # Only the held task is unbounded (k-induction, depth 4). The other tasks are bounded model checks
-# from reset: stream to 45 cycles, order to 26 cycles and bound to 78 cycles.
+# from reset: stream to 45 cycles with record format 0, order to 26 cycles and bound to 78 cycles
+# with either format.
 
 [tasks]
 stream
 held
 order
 bound
+# Frame bound one cycle short, which must fail
+bound_tight
+# Frames of each format after one of the other
+reach
 
 [options]
 stream: mode bmc
@@ -17,18 +22,27 @@ order: mode bmc
 order: depth 26
 bound: mode bmc
 bound: depth 78
+bound_tight: mode bmc
+bound_tight: depth 78
+bound_tight: expect fail
+reach: mode cover
+reach: depth 80
 
 [engines]
 stream: smtbmc bitwuzla
 held: smtbmc yices
 order: abc bmc3
 bound: smtbmc yices
+bound_tight: smtbmc yices
+reach: smtbmc bitwuzla
 
 [script]
-stream: read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+stream: read_slang -D SYNTHESIS -D FORMAT_PLAIN tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 held: read_slang -D SYNTHESIS -D CHECK_HELD tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 order: read_slang -D SYNTHESIS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 bound: read_slang -D SYNTHESIS -D CHECK_BOUND tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+bound_tight: read_slang -D SYNTHESIS -D CHECK_BOUND -G FRAME_LIMIT=43 tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 prep -top tbx_pkt_formal
 
 [files]

@@ -3,7 +3,9 @@
 module tbx_pkt_formal
   import tbx_pkg::*;
 #(
-    parameter int unsigned TONES = 16
+    parameter int unsigned TONES = 16,
+    // Cycles from a take to the tlast of its frame with tready high
+    parameter int unsigned FRAME_LIMIT = 8 + LAT_QMON + TONES + 10
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -13,20 +15,20 @@ module tbx_pkt_formal
     input logic [ACC_BITS-1:0] i_in,
     input logic [ACC_BITS-1:0] q_in,
     input logic [7:0] flags_in,
+    input logic [RECORD_OFFSET_BITS-1:0] offset_in,
     input logic       tready,
     input logic       watch
 );
 
   localparam cfg_t CFG = '{tones: TONES, taps: 8, delay_depth: 256, desc_depth: 4};
-  localparam int unsigned FRAME_BEATS = frame_beats(TONES);
+  localparam int unsigned PLAIN_BEATS = frame_beats(TONES);
+  localparam int unsigned TRACKED_BEATS = frame_beats_tracked(TONES);
+  localparam int unsigned FRAME_BEATS = (TRACKED_BEATS > PLAIN_BEATS) ? TRACKED_BEATS : PLAIN_BEATS;
   localparam int unsigned BEAT_BITS = $clog2(FRAME_BEATS);
   localparam int unsigned TONE_BITS = $clog2(TONES);
   localparam int unsigned RECORD_LEAD = 8 + LAT_QMON;
   localparam int unsigned LEAD_BITS = $clog2(RECORD_LEAD + 1);
   localparam int unsigned LEVEL_BITS = $clog2(2 * FRAME_BEATS + 1);
-
-  // Cycles after a take within which tready held high brings the tlast of its frame
-  localparam int unsigned FRAME_LIMIT = RECORD_LEAD + TONES + 10;
   localparam int unsigned AGE_BITS = $clog2(FRAME_LIMIT + 2);
 
   rec_t                  rec;
@@ -39,9 +41,15 @@ module tbx_pkt_formal
   logic [LEAD_BITS-1:0]  lead;
   logic                  sending;
   logic [TONE_BITS-1:0]  tone;
+  frame_hdr_t            hdr_source;
   frame_hdr_t            hdr_held;
   logic [BEAT_BITS-1:0]  out_beat;
   logic [1:0]            frames_open;
+  logic                  in_format;
+  logic [1:0]            out_formats;
+  logic [1:0]            formats_open;
+  logic [BEAT_BITS-1:0]  in_final;
+  logic [BEAT_BITS-1:0]  out_final;
   logic                  last_stall;
   axis_t                 last_axis;
 
@@ -73,7 +81,8 @@ module tbx_pkt_formal
   always_comb assume (tready);
 `endif
 
-  // Send the records of a taken frame, 1 to 10 cycles after the take
+
+  // Send the records of a taken frame, 1 to 18 cycles after the take
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awaiting <= 1'b0;
@@ -100,9 +109,17 @@ module tbx_pkt_formal
     end
   end
 
+  // Tie the format to 0 where the task asks, so that the unused format 1 logic drops out
+  always_comb begin
+    hdr_source = hdr_in;
+`ifdef FORMAT_PLAIN
+    hdr_source.format = 1'b0;
+`endif
+  end
+
   always_ff @(posedge clk) begin
     if (sending && tone == '0) begin
-      hdr_held <= hdr_in;
+      hdr_held <= hdr_source;
     end
   end
 
@@ -110,11 +127,54 @@ module tbx_pkt_formal
           valid: sending,
           first: sending && tone == '0,
           last: sending && tone == TONE_BITS'(TONES - 1),
-          hdr: (tone == '0) ? hdr_in : hdr_held,
+          hdr: (tone == '0) ? hdr_source : hdr_held,
           i: i_in,
           q: q_in,
-          flags: flags_in
+          flags: flags_in,
+          offset: offset_in
       };
+
+  // Last beat index of a frame of each format
+  function automatic logic [BEAT_BITS-1:0] final_beat(logic format);
+    return format ? BEAT_BITS'(TRACKED_BEATS - 1) : BEAT_BITS'(PLAIN_BEATS - 1);
+  endfunction
+
+  // Note the format of the frame being written, from its first record
+  // The frame before it has left the store by then, because a take waits for its last read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_format <= 1'b0;
+    end else if (rec.valid && rec.first) begin
+      in_format <= rec.hdr.format;
+    end
+  end
+
+  // Queue the formats of the frames between their first record and their tlast, oldest in bit 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_formats  <= '0;
+      formats_open <= '0;
+    end else begin
+      case ({rec.valid && rec.first, accept && axis.tlast})
+        2'b10: begin
+          out_formats[formats_open[0]] <= rec.hdr.format;
+          formats_open <= formats_open + 1'b1;
+        end
+        2'b01: begin
+          out_formats  <= {1'b0, out_formats[1]};
+          formats_open <= formats_open - 1'b1;
+        end
+        2'b11: begin
+          out_formats <= (formats_open == 2'd1) ? {1'b0, rec.hdr.format}
+                                                : {rec.hdr.format, out_formats[1]};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign in_final  = final_beat(in_format);
+  assign out_final = final_beat(out_formats[0]);
 
   // Count beats of the frame on the stream and frames owed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,7 +218,7 @@ module tbx_pkt_formal
     end else begin
       in_flight <= in_flight + LEVEL_BITS'(written) - LEVEL_BITS'(accept);
       if (written) begin
-        in_beat <= (in_beat == BEAT_BITS'(FRAME_BEATS - 1)) ? '0 : in_beat + 1'b1;
+        in_beat <= (in_beat == in_final) ? '0 : in_beat + 1'b1;
       end
       if (!armed && !seen && written && watch) begin
         armed <= 1'b1;
@@ -177,7 +237,7 @@ module tbx_pkt_formal
   always_ff @(posedge clk) begin
     if (!armed && !seen && written && watch) begin
       watched_data <= dut.wr_data_q[7:0];
-      watched_last <= in_beat == BEAT_BITS'(FRAME_BEATS - 1);
+      watched_last <= in_beat == in_final;
     end
   end
 `endif
@@ -212,6 +272,32 @@ module tbx_pkt_formal
   end
 `endif
 
+`ifdef CHECK_REACH
+  // Send each frame as early as the unit allows, so that the search only picks the formats
+  always_comb assume (tready && frame_ready && records_go);
+
+  // Note the formats of the frames already finished
+  logic plain_done;
+  logic tracked_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_done   <= 1'b0;
+      tracked_done <= 1'b0;
+    end else if (accept && axis.tlast) begin
+      plain_done   <= plain_done || !out_formats[0];
+      tracked_done <= tracked_done || out_formats[0];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_tracked_after_plain : cover (accept && axis.tlast && out_formats[0] && plain_done);
+      c_plain_after_tracked : cover (accept && axis.tlast && !out_formats[0] && tracked_done);
+    end
+  end
+`endif
+
   // Properties
   always_comb begin
     if (rst_n) begin
@@ -225,11 +311,11 @@ module tbx_pkt_formal
       p_held_valid : assert (!last_stall || axis.tvalid);
       p_held_beat : assert (!last_stall || (axis.tdata == last_axis.tdata && axis.tlast == last_axis.tlast));
 `else
-      p_frame_whole : assert (!accept || axis.tlast == (out_beat == BEAT_BITS'(FRAME_BEATS - 1)));
+      p_frame_whole : assert (!accept || (formats_open != '0 && axis.tlast == (out_beat == out_final)));
       p_beat_owed : assert (!accept || frames_open != '0);
       p_frames_owed : assert (frames_open <= 2'd2);
       p_take_after_records : assert (!frame_take || !awaiting);
-      p_store_room : assert (!dut.wr_valid_q || 32'(dut.stored_q) < FRAME_BEATS);
+      p_store_room : assert (!dut.wr_valid_q || 32'(dut.stored_q) < 32'(in_final) + 1);
 `endif
     end
   end
