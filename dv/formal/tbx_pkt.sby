@@ -5,6 +5,8 @@
 
 [tasks]
 stream
+# Stream properties with either format, which runs past the limit of make formal
+stream_any
 held
 order
 bound
@@ -16,6 +18,8 @@ reach
 [options]
 stream: mode bmc
 stream: depth 45
+stream_any: mode bmc
+stream_any: depth 45
 held: mode prove
 held: depth 4
 order: mode bmc
@@ -30,6 +34,7 @@ reach: depth 80
 
 [engines]
 stream: smtbmc bitwuzla
+stream_any: smtbmc bitwuzla
 held: smtbmc yices
 order: abc bmc3
 bound: smtbmc yices
@@ -38,6 +43,7 @@ reach: smtbmc bitwuzla
 
 [script]
 stream: read_slang -D SYNTHESIS -D FORMAT_PLAIN tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+stream_any: read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 held: read_slang -D SYNTHESIS -D CHECK_HELD tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 order: read_slang -D SYNTHESIS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 bound: read_slang -D SYNTHESIS -D CHECK_BOUND tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal

@@ -16,8 +16,11 @@ module tbx_pkt_sva
     input logic [15:0]          stored
 );
 
-  localparam int unsigned FRAME_BEATS = frame_beats(TONES);
+  localparam int unsigned PLAIN_BEATS = frame_beats(TONES);
+  localparam int unsigned TRACKED_BEATS = frame_beats_tracked(TONES);
+  localparam int unsigned FRAME_BEATS = (TRACKED_BEATS > PLAIN_BEATS) ? TRACKED_BEATS : PLAIN_BEATS;
   localparam int unsigned BEAT_BITS = $clog2(FRAME_BEATS);
+  localparam int unsigned FORMAT_DEPTH = 4;
   localparam int unsigned RECORD_LEAD = 8 + LAT_QMON;
   // Cycles after a take within which tready held high brings the tlast of its frame
   localparam int unsigned FRAME_LIMIT = RECORD_LEAD + TONES + 10;
@@ -30,6 +33,13 @@ module tbx_pkt_sva
   logic [BEAT_BITS-1:0] out_beat;
   logic [BEAT_BITS-1:0] in_beat;
   logic [1:0]           frames_open;
+  logic                 in_format;
+  logic [BEAT_BITS-1:0] in_final;
+  logic [BEAT_BITS-1:0] out_final;
+  logic                 out_formats [FORMAT_DEPTH];
+  logic [1:0]           format_write;
+  logic [1:0]           format_read;
+  logic [2:0]           formats_open;
   logic                 awaiting;
   logic [AXIS_BITS-1:0] score_data [SCORE_DEPTH];
   logic                 score_last [SCORE_DEPTH];
@@ -41,6 +51,33 @@ module tbx_pkt_sva
 
   assign accept      = axis.tvalid && tready;
   assign last_accept = accept && axis.tlast;
+
+  function automatic logic [BEAT_BITS-1:0] final_beat(logic format);
+    return format ? BEAT_BITS'(TRACKED_BEATS - 1) : BEAT_BITS'(PLAIN_BEATS - 1);
+  endfunction
+
+  // Take each frame's format from its first record, for its writes and for its beats on the stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_format    <= 1'b0;
+      format_write <= '0;
+      format_read  <= '0;
+      formats_open <= '0;
+    end else begin
+      if (rec.valid && rec.first) begin
+        in_format                 <= rec.hdr.format;
+        out_formats[format_write] <= rec.hdr.format;
+        format_write              <= format_write + 1'b1;
+      end
+      if (last_accept) begin
+        format_read <= format_read + 1'b1;
+      end
+      formats_open <= formats_open + 3'(rec.valid && rec.first) - 3'(last_accept);
+    end
+  end
+
+  assign in_final  = final_beat(in_format);
+  assign out_final = final_beat(out_formats[format_read]);
 
   // Count beats and frames owed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -70,9 +107,9 @@ module tbx_pkt_sva
     end else begin
       if (written) begin
         score_data[score_write] <= written_data;
-        score_last[score_write] <= in_beat == BEAT_BITS'(FRAME_BEATS - 1);
+        score_last[score_write] <= in_beat == in_final;
         score_write             <= score_write + 1'b1;
-        in_beat <= (in_beat == BEAT_BITS'(FRAME_BEATS - 1)) ? '0 : in_beat + 1'b1;
+        in_beat <= (in_beat == in_final) ? '0 : in_beat + 1'b1;
       end
       if (accept) begin
         score_read <= score_read + 1'b1;
@@ -108,8 +145,8 @@ module tbx_pkt_sva
 
   a_frame_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> axis.tlast == (out_beat == BEAT_BITS'(FRAME_BEATS - 1)))
-  else $error("tlast on beat %0d of a %0d-beat frame", out_beat, FRAME_BEATS);
+      accept |-> formats_open != '0 && axis.tlast == (out_beat == out_final))
+  else $error("tlast on beat %0d of a %0d-beat frame", out_beat, out_final + 1'b1);
 
   a_beat_owed :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> frames_open != '0)
@@ -124,8 +161,8 @@ module tbx_pkt_sva
   else $error("take before the records of the last frame arrived");
 
   a_store_room :
-  assert property (@(posedge clk) disable iff (!rst_n) written |-> 32'(stored) < FRAME_BEATS)
-  else $error("frame store written while full");
+  assert property (@(posedge clk) disable iff (!rst_n) written |-> 32'(stored) < 32'(in_final) + 1)
+  else $error("frame store written with %0d beats in a %0d-beat frame", stored, in_final + 1'b1);
 
   a_held_valid :
   assert property (@(posedge clk) disable iff (!rst_n) axis.tvalid && !tready |=> axis.tvalid)
