@@ -31,6 +31,7 @@ module tbx_desc_fifo_formal
 
   entry_push_t           push;
   entry_t                head;
+  entry_t                next;
   logic                  next_first;
   logic [COUNT_BITS-1:0] count;
   logic                  started = 1'b0;
@@ -52,6 +53,7 @@ module tbx_desc_fifo_formal
       .push      (push),
       .pop       (pop),
       .head      (head),
+      .next      (next),
       .next_first(next_first),
       .count     (count)
   );
@@ -112,6 +114,7 @@ module tbx_desc_fifo_formal
       p_level : assert (count == level && count <= COUNT_BITS'(DEPTH));
       p_present : assert (!armed || ahead < count);
       p_order : assert (!(armed && ahead == '0) || head == watched);
+      p_next : assert (!(armed && ahead == COUNT_BITS'(1)) || next == watched);
       p_next_first : assert (!(armed && ahead == COUNT_BITS'(1)) || next_first == watched.first);
     end
   end

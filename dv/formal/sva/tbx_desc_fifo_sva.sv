@@ -10,6 +10,7 @@ module tbx_desc_fifo_sva #(
     input entry_t                         push_entry,
     input logic                           pop,
     input entry_t                         head,
+    input entry_t                         next,
     input logic                           next_first,
     input logic [$clog2(DEPTH + 1)-1:0]   count
 );
@@ -61,6 +62,10 @@ module tbx_desc_fifo_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head == expected_head)
   else $error("descriptor FIFO head out of order");
 
+  a_next :
+  assert property (@(posedge clk) disable iff (!rst_n) level > COUNT_BITS'(1) |-> next == expected_next)
+  else $error("descriptor FIFO next does not match the entry behind the head");
+
   a_next_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       level > COUNT_BITS'(1) |-> next_first == expected_next.first)
@@ -78,6 +83,7 @@ bind tbx_desc_fifo tbx_desc_fifo_sva #(
     .push_entry(push.desc),
     .pop       (pop),
     .head      (head),
+    .next      (next),
     .next_first(next_first),
     .count     (count)
 );
