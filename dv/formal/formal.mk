@@ -11,10 +11,11 @@ FORMAL_SVA_demod := $(FORMAL_SVA_DIR)/tbx_demod_sva.sv $(FORMAL_SVA_DIR)/tbx_des
 FORMAL_SVA_pkt := $(FORMAL_SVA_DIR)/tbx_pkt_sva.sv
 FORMAL_SVA_UNITS := regs demod pkt
 
-# Top-level cases that load the hand-off, the stream and the sequencer hardest
+# Top-level cases that load the hand-off, the stream and the sequencer hardest, and two that
+# switch the record format or cancel tracking changes
 FORMAL_SVA_CASES := start_back_to_back start_stop long_stall_drops stall_64 reset_mid_traffic \
     apb_errors landing_swap_n_loopback swap_n_start_one_window restart_offsets \
-    pps_missing_pulse pps_reacquire
+    pps_missing_pulse pps_reacquire track_mode_cycle track_commit_cancel
 
 .PHONY: formal formal-sva
 
