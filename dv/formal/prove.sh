@@ -19,6 +19,7 @@ proofs=(
   "tbx_pkt bound"
   "tbx_pkt stream"
   "tbx_pkt order"
+  "tbx_pkt reach"
   "tbx_demod"
 )
 
