@@ -183,3 +183,43 @@ The monitor statistics, PPS alignment, the sweep sequencer and the landing of se
      - low
      - The datapath chapter states that the load sets E in cycle t_L, which is what the design does.
      - Not covered by a case
+
+Review of the tracking loop
+---------------------------
+
+The resonance-tracking loop changed the architecture, so its plan was reviewed in the same way before design work. The reviewer worked five cases through the plan that broke it. The reviewer also recomputed the tracked frame's latency, the tracking pass against the next drain, the dump registers against the later drain start and the four products a cycle against the stage budget, and found them sound. The cases named below run the loop through the resonator plant of the converter model, or in digital loopback with eta chosen to read a fixed detuning, and compare every frame bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A resonance at rest 0.3 bin above a tone, with the estimate a pure integrator of the error: the estimate climbs past the hysteresis, the tone moves a bin, the residual turns to -0.7 bin and the estimate falls back, so the tone retunes every 15 to 20 windows for ever and flags two windows each time.
+     - high
+     - The estimate f_t is a filtered position of the resonance, updated toward 256 p + e_t with p the offset in force in the measured window, so it settles between bins and the hysteresis holds the tone.
+     - ``case-track_rest_between_bins`` (two resonances halfway between bins, no tracking landing over the 52 windows after settling)
+   * - T2
+     - A move lands at s_L, then a restart or a PPS load aborts or discards the window that starts at s_L. The lockout waited for that window to drain, so tracking stopped for every tone until reset.
+     - high
+     - Descriptors carry a tracking-landing count, and the lockout ends at the first window drained or discarded whose count is that of the landing.
+     - ``case-track_restart_pps`` (a restart and a PPS start inside the first window after a landing, and the loop moves again after each), ``unit-track``
+   * - T3
+     - At N = 1,024 with D = 255 the decided offset lands two windows later, but the records of the windows between reported the decided offset, one bin off the applied one. A cancel also left the decided offset out of step with the lanes.
+     - high
+     - Separate applied and decided offsets. A record reports the offset in force at its window's start, taken from the window's count. After a cancel the decided offset reads as the applied one.
+     - ``case-track_commit_cancel`` (N = 1,024, D = 255, commits while the pass runs, while the landing is armed within three channel samples and while it is armed later), ``product-case-track_closed_1024``
+   * - T4
+     - A one-bin move at N = 1,024 shifts a tone's I and Q by far more than k sigma. The retune records skipped the monitor's statistics but the mean still held the old values, so the next records were flagged, the tone then restarted, and with substitution on they were replaced by a stale mean.
+     - high
+     - Bit 7 of the flag byte marks the retune records. The monitor takes them as unusable and re-seeds the tone, so its next usable record sets the mean, keeps the variance and is not judged.
+     - ``case-track_monitor_retune`` (k = 5 with substitution while tones move, glitch flags and ``GLITCHES`` as the model gives), ``unit-qmon``
+   * - T5
+     - A lasting step of a resonance larger than the outlier limit: every later window failed the outlier test and the tone stayed off its resonance for ever.
+     - medium
+     - A per-tone run of consecutive outliers. When it reaches the programmed count the record is taken, the estimate is re-seeded from it and a re-acquisition is counted.
+     - ``case-track_outlier_glitch`` (a step of 2.1 bins with a limit of 1.17 bins re-acquires after three outliers, and a one-window glitch of the same size moves nothing), ``unit-track``
