@@ -237,7 +237,6 @@ class Control:
                 incremented = True
                 if pending.get("off"):
                     self.track_on = False
-                    self.track_status_changes.append(g)
             tracked = self._track_landing(g, landed)
             self.sweep.on_start(g, landed)
             if self.settings_pending is not None and self.settings_pending <= g:
@@ -250,6 +249,8 @@ class Control:
             window.sweep = self.sweep.index
             window.offset = self.pps.offset_at(g)
             window.track = self.track_on
+            if window.track != self._track_shown():
+                self.track_status_changes.append(g)
             window.count = self.track_count
             window.land = tracked
             window.clear = landed is not None
@@ -461,7 +462,6 @@ class Control:
         if self.track_held is not None:
             self.track_on = self.track_held
             self.track_held = None
-            self.track_status_changes.append(g)
 
     # Land a tracking change at a window start
     def _track_landing(self, g, landed):
@@ -488,6 +488,15 @@ class Control:
         self.track_landings.append(g)
         self.track_status_changes.append(g)
         return True
+
+    # Bit 0 of TRACK_STATUS follows the windows as they start
+    def _track_shown(self):
+        return bool(self.windows) and self.windows[-1].track
+
+    def _loop_on(self):
+        """Whether OFF is the return to OFF: the setting is in force and the engine runs, or a window has
+        started with it."""
+        return self.track_on and (self.state != IDLE or self._track_shown())
 
     # Start a tracking pass asked for by the loop
     def _track_request(self, request, cycle):
@@ -560,23 +569,24 @@ class Control:
             self._reject(access, "VALUE_REJECTED")
         elif mode != TRACK_OFF and self.sweep.running:
             self._reject(access, "SWEEP_REJECTED")
-        elif mode == TRACK_OFF and self.track_on and pending is not None:
+        elif mode == TRACK_OFF and self._loop_on() and pending is not None:
             self._reject(access, "COMMIT_REJECTED")
         elif mode != TRACK_OFF and returning:
             self._reject(access, "COMMIT_REJECTED")
         else:
             self.track_mode = mode
             self.mode_changes.append((done, mode))
-            if mode == TRACK_OFF and self.track_on:
+            if mode == TRACK_OFF and self._loop_on():
                 self._return_to_off(done, m)
             elif mode == TRACK_OFF:
+                # Undo a held setting, or one in force that no window has run with yet
                 if self.track_held is not None:
                     self.track_held = False
+                self.track_on = False
             elif not self.track_on:
                 # Turning the loop on is a setting, held while the engine runs
                 if self.state == IDLE and self.settings_pending is None:
                     self.track_on = True
-                    self.track_status_changes.append(m)
                 else:
                     self.track_held = True
                     self._settings_write(m)
@@ -605,7 +615,7 @@ class Control:
             return self.track_registers[name]
         if name == "TRACK_STATUS":
             pending = self.pending
-            value = int(self.track_on) | (int(pending is not None and bool(pending.get("off"))) << 2)
+            value = int(self._track_shown()) | (int(pending is not None and bool(pending.get("off"))) << 2)
             value |= int(self._track_pass_running(done)) << 3
             if self._near(self.track_status_changes, m):
                 access.mask &= ~0xD

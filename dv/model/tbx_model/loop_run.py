@@ -10,8 +10,8 @@ TRACK_LEAD = 24
 REGION_LEAD = 4
 # A region access completes within this many cycles of its access phase or of the busy span
 REGION_SETTLE = 4
-# TRACK_STATUS bit 1 is left unchecked this close to a change of the loop
-STATUS_GUARD = 8
+# A drained window is taken by the loop in the first cycle of its drain
+TAKE_LAG = 0
 COUNTED = ("TRACK_OUTLIERS", "TRACK_REACQUIRES", "TRACK_BOUND_HITS")
 
 
@@ -29,8 +29,7 @@ class LoopRun:
         self.requests = []
         self.events = {name: [] for name in COUNTED}
         self.changes = []
-        self.flight_changes = []
-        self.open_status = set()
+        self.flight = []
         self.reads = {}
 
     def run(self):
@@ -41,7 +40,7 @@ class LoopRun:
             if kind == "cancel" and self.loop.in_flight:
                 self.loop.cancel()
                 self.changes.append((cycle, cycle))
-                self.flight_changes.append((cycle, cycle))
+                self._flight_ends(cycle)
             elif kind == "write":
                 tone, word = item.region
                 self.loop.region_write(tone, word, item.data & 0xFFFFFFFF)
@@ -51,8 +50,6 @@ class LoopRun:
                 self._discard(cycle, item)
             elif kind == "read":
                 self._read(item)
-            elif kind == "status":
-                self._status(item)
         self._settle_reads()
         return self
 
@@ -107,9 +104,6 @@ class LoopRun:
                 events.append((high, 1, "write", access))
             elif not access.write:
                 events.append((low, 3, "read", access))
-        for access in control.accesses:
-            if access.deferred == "TRACK_STATUS":
-                events.append((access.cycle + 1, 3, "status", access))
 
         # Hand the windows over in start order
         entries = {id(entry["window"]): entry for entry in model.completed}
@@ -159,8 +153,10 @@ class LoopRun:
                                   "window": window.start})
         if result.request or result.landed or result.cleared or result.measured:
             self.changes.append((drain, request))
-        if result.request or result.landed or result.cleared:
-            self.flight_changes.append((drain, request))
+        if result.landed or result.cleared:
+            self._flight_ends(drain + TAKE_LAG + 1)
+        if result.request:
+            self.flight.append([request + 1, None])
 
     def _discard(self, cycle, window):
         cleared, landed = self.loop.discard(window.tag())
@@ -169,7 +165,15 @@ class LoopRun:
                              f"does not expect")
         if cleared or landed:
             self.changes.append((cycle, cycle))
-            self.flight_changes.append((cycle, cycle))
+            self._flight_ends(cycle + 1)
+
+    # Bit 1 of TRACK_STATUS: set from the cycle after a request, clear from the cycle after the take or cancel
+    def _flight_ends(self, cycle):
+        if self.flight and self.flight[-1][1] is None:
+            self.flight[-1][1] = cycle
+
+    def in_flight_at(self, cycle):
+        return any(first <= cycle and (last is None or cycle < last) for first, last in self.flight)
 
     def _held(self, cycle):
         pending = self.control.host_pending
@@ -182,11 +186,6 @@ class LoopRun:
         tone, word = access.region
         self.reads[id(access)] = self.loop.region_read(tone, word)
 
-    def _status(self, access):
-        self.reads[id(access)] = int(self.loop.in_flight) << 1
-        if self.loop.cancelled:
-            self.open_status.add(id(access))
-
     def _settle_reads(self):
         """A read is checked only when no take, cancel or landing of the loop can fall between its earliest and
         latest completion."""
@@ -197,12 +196,9 @@ class LoopRun:
             low, high = self.completion[id(access)]
             self.certain[id(access)] = not any(first <= high and low <= last for first, last in self.changes)
         for access in self.control.accesses:
-            if access.deferred != "TRACK_STATUS":
-                continue
-            done = access.cycle + 1
-            # The chapters do not say whether bit 1 shows a cancelled change that the loop still keeps.
-            self.certain[id(access)] = id(access) not in self.open_status and not any(
-                first - STATUS_GUARD <= done <= last + STATUS_GUARD for first, last in self.flight_changes)
+            if access.deferred == "TRACK_STATUS":
+                self.reads[id(access)] = int(self.in_flight_at(access.cycle + 1)) << 1
+                self.certain[id(access)] = True
 
 
 def value_at(changes, cycle, default):
