@@ -18,8 +18,9 @@ module tb_chip #(
 );
   import tb_pkg::*;
 
-  localparam int BEATS = 3 + 9 * TONES / 16;
-  localparam int FRAME_BYTES = 16 * BEATS;
+  localparam int PLAIN_BEATS = 3 + 9 * TONES / 16;
+  localparam int TRACKED_BEATS = 3 + 3 * TONES / 4;
+  localparam int FRAME_BYTES = 16 * TRACKED_BEATS;
   localparam int WAIT_LIMIT = 20000;
 
   string dir;
@@ -248,10 +249,12 @@ module tb_chip #(
   // Assemble and compare frames
   logic [7:0] frame[FRAME_BYTES];
   int         beat;
+  int         beats = PLAIN_BEATS;
+  int         tracked_frames = 0;
 
-  function automatic string frame_text();
+  function automatic string frame_text(int length);
     string text = "";
-    for (int i = 0; i < FRAME_BYTES; i++) text = {text, $sformatf("%02x", frame[i])};
+    for (int i = 0; i < length; i++) text = {text, $sformatf("%02x", frame[i])};
     return text;
   endfunction
 
@@ -262,13 +265,20 @@ module tb_chip #(
       frames <= 0;
     end else if (axis_tvalid) begin
       for (int i = 0; i < 16; i++) frame[16 * beat + i] = axis_tdata[8 * i +: 8];
-      if (axis_tlast != (beat == BEATS - 1)) fault($sformatf("tlast %b on beat %0d", axis_tlast, beat));
+
+      // Take the frame length from the record format in header byte 21
+      if (beat == 1) begin
+        if (axis_tdata[47:40] > 8'd1) fault($sformatf("record format %0d", axis_tdata[47:40]));
+        beats = axis_tdata[40] ? TRACKED_BEATS : PLAIN_BEATS;
+      end
+      if (axis_tlast != (beat == beats - 1)) fault($sformatf("tlast %b on beat %0d", axis_tlast, beat));
       if (axis_tkeep !== 16'hFFFF) fault($sformatf("tkeep 0x%04h on beat %0d", axis_tkeep, beat));
-      if (axis_tlast || beat == BEATS - 1) begin
+      if (axis_tlast || beat == beats - 1) begin
         longint sequence_number;
         string  text;
         sequence_number = longint'({frame[3], frame[2], frame[1], frame[0]});
-        text = frame_text();
+        text = frame_text(16 * beats);
+        if (beats == TRACKED_BEATS) tracked_frames++;
         received[sequence_number] = text;
         frames <= frames + 1;
         if (expected.exists(sequence_number)) begin
@@ -291,8 +301,8 @@ module tb_chip #(
       if (!received.exists(sequence_number)) fault($sformatf("frame %0d expected but not received", sequence_number));
     if (dac_checked < dac_words.size())
       fault($sformatf("%0d of the model's %0d DAC words compared", dac_checked, dac_words.size()));
-    $display("tb_chip %s: %0d frames received, %0d expected, %0d DAC words compared, %0d differ", tag, received.num(),
-             expected.num(), dac_checked, dac_faults);
+    $display("tb_chip %s: %0d frames received (%0d in record format 1), %0d expected, %0d DAC words compared, %0d differ",
+             tag, received.num(), tracked_frames, expected.num(), dac_checked, dac_faults);
   end
 
   // Get a received frame, empty when absent
