@@ -100,17 +100,25 @@ case-random-%:
 	$(SIM_RUN) $(SIM_RANDOM_STATE) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top \
 	  +case=$(BUILD)/random/seed$(SEED)/$(basename $*)
 
-# Two chips on one PPS, resets released 1, 2 and 3 cycles apart
+# Two chips on one PPS, resets released 1, 2 and 3 cycles apart, then once more 2 cycles apart with the loop on
 TWO_CHIPS_F := dv/tb/two_chips.f
+TRACK_SKEW := 2
 
 pps-two-chips:
-	@mkdir -p $(BUILD)/two_chips
+	@mkdir -p $(BUILD)/two_chips $(BUILD)/two_chips_track
 	$(PYTHON) dv/model/gen_two_chips.py dv/tests/cases/pps_two_chips.json --out $(BUILD)/two_chips
+	$(PYTHON) dv/model/gen_two_chips.py dv/tests/cases/pps_two_chips_track.json --out $(BUILD)/two_chips_track \
+	  --skews $(TRACK_SKEW)
 	status=0; for skew in 1 2 3; do \
 	  $(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TWO_CHIPS_F) --top tb_two_chips +case_a=$(BUILD)/two_chips/skew_0 \
 	    +case_b=$(BUILD)/two_chips/skew_$$skew +skew=$$skew +cycles=$$(wc -l < $(BUILD)/two_chips/skew_0/ready.txt) \
 	    || { echo "pps-two-chips: skew $$skew failed"; status=1; }; \
-	done; exit $$status
+	done; \
+	$(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TWO_CHIPS_F) --top tb_two_chips +case_a=$(BUILD)/two_chips_track/skew_0 \
+	  +case_b=$(BUILD)/two_chips_track/skew_$(TRACK_SKEW) +skew=$(TRACK_SKEW) \
+	  +cycles=$$(wc -l < $(BUILD)/two_chips_track/skew_0/ready.txt) \
+	  || { echo "pps-two-chips: the run with the loop on failed"; status=1; }; \
+	exit $$status
 
 # Compile checks: both builds of the design, then the testbench
 build-design:
