@@ -530,8 +530,8 @@ class Control:
         if change is None:
             return
         change["cancel_from"] = m + COMMAND_LEAD
-        if change["pass_end"] > done + 1:
-            change["pass_end"] = done + 1
+        if change["pass_end"] > done:
+            change["pass_end"] = done
             self.status_changes.append(m)
             self.track_status_changes.append(m)
 
