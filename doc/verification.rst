@@ -205,9 +205,9 @@ The generator writes ``pps.txt`` from the case's ``pps`` object, which can list 
 Two chips on one PPS
 ~~~~~~~~~~~~~~~~~~~~
 
-``make pps-two-chips`` runs ``tb_two_chips`` with two reduced builds of ``tbx_top`` on one clock. Chip B leaves reset 1, 2 and 3 cycles after chip A, in three runs. Each chip sits in its own ``tb_chip``, which numbers its own cycles, replays the bus program from its own reset, ties the ADC port to zero for digital loopback, holds ``tready`` high, and compares every frame with the model. It also compares its DAC word in every cycle of the run with the model's word in ``dac.txt``. Both chips see one ``pps`` wire, driven from chip A's ``pps.txt``, so chip B sees each pulse 1 to 3 cycles earlier on its own count.
+``make pps-two-chips`` runs ``tb_two_chips`` with two reduced builds of ``tbx_top`` on one clock. Chip B leaves reset 1, 2 and 3 cycles after chip A, in three runs of ``pps_two_chips``, and 2 cycles after it in a fourth run of ``pps_two_chips_track``, which has the loop on. Each chip sits in its own ``tb_chip``, which numbers its own cycles, replays the bus program from its own reset, ties the ADC port to zero for digital loopback, holds ``tready`` high, and compares every frame with the model. It takes the frame length from the record format in byte 21. It also compares its DAC word in every cycle of the run with the model's word in ``dac.txt``. Both chips see one ``pps`` wire, driven from chip A's ``pps.txt``, so chip B sees each pulse 1 to 3 cycles earlier on its own count.
 
-``dv/model/gen_two_chips.py`` writes chip A's files from ``pps_two_chips.json`` and chip B's from the same case with every pulse moved by the skew. It stops unless the model gives both chips the same frames, loads both counters in the same cycle and gives both the same DAC words from that cycle on. It also stops when the synthesis pipeline holds no old samples at the load, because the bench would then not test that the DAC port drives zero. The case starts windows before the PPS start, so that the load cuts them, and sets a tolerance of 0, which is below 4(W + 3) = 44, so the two pulses after the load qualify only when the expected time follows the start pulse.
+``dv/model/gen_two_chips.py`` writes chip A's files from the case and chip B's from the same case with every pulse moved by the skew. It stops unless the model gives both chips the same frames, loads both counters in the same cycle and gives both the same DAC words from that cycle on. It also stops when the synthesis pipeline holds no old samples at the load, because the bench would then not test that the DAC port drives zero. Both cases start windows before the PPS start, so that the load cuts them, and set a tolerance of 0, which is below 4(W + 3) = 44, so the two pulses after the load in ``pps_two_chips`` qualify only when the expected time follows the start pulse.
 
 The bench compares the DAC words of both chips in every cycle from chip A's load cycle (the first line of ``loads.txt``) to the end of the run. It fails when the model does not load chip B exactly skew cycles earlier on its own count, when a DAC word of the 128 cycles after the load is not zero, when no DAC word after the load is non-zero, and when the chips send different numbers of frames or frames that differ in any byte. Its files are listed in ``dv/tb/two_chips.f``.
 
@@ -355,6 +355,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``pps_two_chips``
      - the case of ``make pps-two-chips`` on one chip: lock, arm and a PPS start while windows run, with a load that changes C mod 8, a tolerance of 0 and two later pulses that qualify
      - R7
+   * - ``pps_two_chips_track``
+     - the loop-on case of ``make pps-two-chips`` on one chip: two tones moved by the loop in digital loopback, and a PPS start whose counter load comes while a tracking change is in flight, which lands at the PPS start
+     -
    * - ``pps_exact_period_w1``, ``pps_exact_period_w40``
      - at ``PPS_WIDTH`` 1 and 40, a PPS start from idle at a tolerance of 0 with pulses exactly one period apart, then a second start while windows run at a tolerance of 8 with pulses moved by up to one cycle, which gives errors of +4 counter units before the load and -8, +8 and -4 after it. Every pulse after each load qualifies, and ``PPS_CAPTURE_LO`` shows the start pulse on the old scale and the later pulses on the new one. Two of the four loads of the pair change C mod 8
      - A5
@@ -449,7 +452,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - sweep GO while the loop moves tones and a mode write while a sweep runs, both rejected, and the loop turned on after a sweep
      -
    * - ``track_commit_cancel``
-     - N = 1,024 and D = 255: commits while a pass runs, while a landing is armed for a start within three channel samples of the commit (it lands) and for a later start (it never lands), with every record's offset compared
+     - N = 1,024 and D = 255: commits while a pass runs, while a landing is armed for a start within three channel samples of the commit (it lands) and for a later start (it never lands), with every record's offset compared, and ``TRACK_STATUS`` bit 1 read on both sides of a request, of the drain that takes a landing window and of a cancel
      -
    * - ``track_restart_pps``
      - a restart and a PPS start, each inside the first window after a tracking landing, whose discarded windows end the lockout, and the loop moves the tones again after each
@@ -465,6 +468,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      -
    * - ``track_mode_cycle``
      - OFF to RUN to HOLD to RUN to OFF while frames flow under 60% random ``tready``, and the record format switches at the epoch boundaries and the tones return to their table words
+     -
+   * - ``track_off_idle``
+     - the loop setting while idle: RUN and then OFF before any window runs with the loop on leave nothing pending, ``TRACK_STATUS`` shows the loop on from the start that turns it on and still after a stop, OFF after that stop is the return to OFF, and so is OFF written after a start from idle before its first window
      -
    * - ``track_settings_landing``
      - settings landing at the same start as a tracking landing, with one epoch increment
