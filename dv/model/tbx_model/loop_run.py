@@ -181,7 +181,7 @@ class LoopRun:
             return bool(pending[cycle])
         return self.control.pending is not None
 
-    # Read the region and bit 1 of TRACK_STATUS
+    # Read the region
     def _read(self, access):
         tone, word = access.region
         self.reads[id(access)] = self.loop.region_read(tone, word)
