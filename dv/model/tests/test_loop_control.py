@@ -121,14 +121,14 @@ def test_cancel_window_of_a_commit():
 
 
 def test_commit_abandons_a_running_pass():
-    print("tracking: a commit while the pass runs abandons it in the next cycle")
+    print("tracking: a commit while the pass runs abandons it at the end of the commit's cycle")
     offsets = np.zeros(64, dtype=np.int64)
     offsets[9] = 1
     commit = {"cycle": 5540, "write": "COMMIT", "data": 2}
     control = control_only(loop_ops(extra=[commit]), 9000, [{"cycle": 5520, "offsets": offsets, "count": 1}])
     change = control.track_changes[0]
-    assert change["pass_end"] == 5542 and change["outcome"] == "cancelled"
-    assert not control._track_pass_running(5543) and control._track_pass_running(5530)
+    assert change["pass_end"] == 5541 and change["outcome"] == "cancelled"
+    assert control._track_pass_running(5541) and not control._track_pass_running(5542)
 
 
 def test_request_while_host_change_pending_is_refused():
@@ -162,6 +162,54 @@ def test_mode_rejections_and_held_setting():
     assert control.track_registers["TRACK_STEP"] == 0x2001
     assert control.error == (1 << ERROR_BITS["VALUE_REJECTED"]) | (1 << ERROR_BITS["SWEEP_REJECTED"]) | \
         (1 << ERROR_BITS["COMMIT_REJECTED"]) | (1 << ERROR_BITS["ADDRESS"])
+
+
+def test_loop_setting_while_idle():
+    print("tracking: OFF undoes RUN while idle, and is the return to OFF once the engine runs or a window ran on")
+    base = [{"cycle": 10, "write": "N_NEXT", "data": LENGTH},
+            {"cycle": 600, "write": "TRACK_MODE", "data": 1},
+            {"cycle": 604, "read": "TRACK_STATUS"},
+            {"cycle": 700, "write": "COMMIT", "data": 3}]
+    undone = control_only(base + [{"cycle": 606, "write": "TRACK_MODE", "data": 0},
+                                  {"cycle": 1200, "write": "CONTROL", "data": 1}], 6000)
+    assert undone.accesses[2].read_data & 1 == 0
+    assert undone.landings == [FIRST] and not any(window.track for window in undone.windows)
+
+    running = control_only([{"cycle": 10, "write": "N_NEXT", "data": LENGTH},
+                            {"cycle": 700, "write": "COMMIT", "data": 3},
+                            {"cycle": 1200, "write": "CONTROL", "data": 1},
+                            {"cycle": 1400, "write": "CONTROL", "data": 2},
+                            {"cycle": 4000, "write": "TRACK_MODE", "data": 1},
+                            {"cycle": 4200, "write": "CONTROL", "data": 1},
+                            {"cycle": 4202, "write": "TRACK_MODE", "data": 0}], 9000)
+    assert not any(access.error for access in running.accesses)
+    assert [window.track for window in running.windows[:3]] == [False, True, False]
+    assert running.windows[2].clear and running.windows[2].first
+
+    stopped = control_only(base + [{"cycle": 1200, "write": "CONTROL", "data": 1},
+                                   {"cycle": 1400, "write": "CONTROL", "data": 2},
+                                   {"cycle": 3600, "read": "TRACK_STATUS"},
+                                   {"cycle": 3700, "write": "TRACK_MODE", "data": 0},
+                                   {"cycle": 3900, "write": "CONTROL", "data": 1},
+                                   {"cycle": 4100, "read": "TRACK_STATUS"}], 8000)
+    reads = {access.cycle: access.read_data for access in stopped.accesses if not access.write}
+    assert reads[604] == 0 and reads[3600] == 1 and reads[4100] == 0
+    assert stopped.windows[0].track and not stopped.windows[1].track and stopped.windows[1].clear
+
+
+def test_status_bit_1_follows_requests_takes_and_cancels(moving):
+    print("tracking: TRACK_STATUS bit 1 from t_r + 1 to the cycle after the landing window's drain")
+    run_of_loop = moving.loop_run
+    assert run_of_loop.flight
+    by_window = {entry["window"].start: entry for entry in moving.completed}
+    for first, last in run_of_loop.flight:
+        request = first - 1
+        assert any(entry["request"] == request for entry in moving.completed)
+        assert not run_of_loop.in_flight_at(request) and run_of_loop.in_flight_at(first)
+        if last is not None:
+            landing = [entry for entry in by_window.values() if entry["drain"] + 1 == last]
+            assert landing and landing[0]["window"].land
+            assert run_of_loop.in_flight_at(last - 1) and not run_of_loop.in_flight_at(last)
 
 
 def test_region_access_waits_for_the_busy_span():
