@@ -167,7 +167,7 @@ Every harness holds reset in the first cycle and releases it for good. The other
    * - ``tbx_pkt``
      - records 1 to 18 cycles after each take (the demodulators' 8 and the monitor's 10), T of them without a gap and with the header held, ``frame_ready`` and ``tready`` free
    * - ``tbx_demod``
-     - window markers as the sequencer issues them (an abort only with a start, an end only in an open window, a descriptor for every start), windows of at least 48 channel samples, a take only of a waiting frame and only between frames
+     - window markers as the sequencer issues them (an abort only with a start, an end only in an open window, a descriptor for every start), windows of at least 64 channel samples, the drained pairs returned 12 cycles later as the loop returns them, a take only of a waiting frame and only between frames
 
 The demodulator windows are far shorter than ``N_MIN``, so every legal length is covered. The data inputs of the demodulator are tied to zero because no property reads them. The descriptor FIFO carries a 2-bit tag and the first bit in place of a full descriptor, which it never looks into. The frame-store order check compares the low byte of each beat, because every bit takes the same path and the CRC in the top bits only slows the solver.
 
@@ -175,7 +175,7 @@ Not proved
 ----------
 
 - The frame builder's framing, order and completion bound are proved only to the depths given, which cover the first frame or two after reset. The PDR and k-induction attempts did not converge within the time limit.
-- The result hand-off is proved only to 300 cycles, three windows of the shortest length.
+- The result hand-off is proved only to 300 cycles, which hold the first window from its start to the end of its read and the finish of the second. A PDR run of the same harness proved every depth in 483 s, beyond the time limit.
 - The PPS proof runs at a width of 2 only. You can run it at another width by adding ``-G WIDTH=<w>`` to the ``read_slang`` line of ``dv/formal/tbx_pps.sby``, and widths 0, 1 and 3 pass to the same depth.
 - The load three cycles after the start pulse's decision, which places a pulse one period after the start pulse on the expected time, is checked only in simulation, by the assertions ``a_load_after_take`` of ``tbx_time`` and ``a_load_after_pulse`` of ``tbx_pps``.
 - The limit of three descriptors in flight between the sequencer and the demodulators is not proved. It depends on the reference delay in ``tbx_tone``, which is outside these harnesses, and is checked in simulation by the overflow assertion of ``tbx_desc_fifo``.

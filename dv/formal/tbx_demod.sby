@@ -1,5 +1,5 @@
 # Result hand-off of the demodulator, 16 tones
-# Bounded model check from reset to 300 cycles, which holds three windows of the shortest length.
+# Bounded model check from reset to 300 cycles, which holds the first window through its read.
 
 [options]
 mode bmc

@@ -20,8 +20,11 @@ module tbx_demod_formal
   localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
   localparam int unsigned TONE_BITS = $clog2(TONES);
   // Shortest window of the proof, far below N_MIN, so every legal length is covered
-  localparam int unsigned WINDOW_MIN = 48;
+  // It must still outlast a drain and the read of the frame before it, at least 61 channel samples
+  // at 16 tones, as every legal length does.
+  localparam int unsigned WINDOW_MIN = 64;
   localparam int unsigned SPAN_BITS = $clog2(WINDOW_MIN + 1);
+  localparam int unsigned TRACK_LATENCY = 12;
 
   typedef struct packed {
     ref_sign_t [TONES-1:0] sign;
@@ -38,6 +41,11 @@ module tbx_demod_formal
   tick_t                tick;
   refs_t                refs;
   anly_out_t            anly;
+  logic                 drain_soon;
+  drain_pair_t          drain;
+  logic [2:0]           loop_marks    [TRACK_LATENCY];
+  track_pair_t          track_in;
+  track_discard_t       discard;
   logic                 frame_ready;
   rec_t                 rec;
   logic                 drop_event;
@@ -54,8 +62,9 @@ module tbx_demod_formal
   logic                 last_read_done;
 
   tbx_demod #(
-      .CFG   (CFG),
-      .refs_t(refs_t)
+      .CFG          (CFG),
+      .refs_t       (refs_t),
+      .TRACK_LATENCY(TRACK_LATENCY)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -64,6 +73,10 @@ module tbx_demod_formal
       .anly           (anly),
       .desc_push      (desc_push),
       .flush          ('0),
+      .drain_soon     (drain_soon),
+      .drain          (drain),
+      .track_in       (track_in),
+      .discard        (discard),
       .frame_ready    (frame_ready),
       .frame_take     (frame_take),
       .rec            (rec),
@@ -71,6 +84,25 @@ module tbx_demod_formal
       .abort_event    (abort_event),
       .saturated_event(saturated_event)
   );
+
+  // Return the drained pairs after the loop's latency
+  // Only their markers travel, because no property reads the data.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < TRACK_LATENCY; k++) loop_marks[k] <= '0;
+    end else begin
+      loop_marks[0] <= {drain.valid, drain.first, drain.last};
+      for (int k = 1; k < TRACK_LATENCY; k++) loop_marks[k] <= loop_marks[k-1];
+    end
+  end
+
+  assign track_in = '{
+          valid: loop_marks[TRACK_LATENCY-1][2],
+          first: loop_marks[TRACK_LATENCY-1][1],
+          last: loop_marks[TRACK_LATENCY-1][0],
+          high: '0,
+          low: '0
+      };
 
   // Reset once at the start
   always_ff @(posedge clk) started <= 1'b1;
