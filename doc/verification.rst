@@ -511,9 +511,9 @@ The five generators below do not call ``dv/model``. Each holds its own model of 
      - six segments from reset, 2,502 cycles and 1,095 outputs
    * - ``unit-demod``
      - ``tbx_demod`` at 1,024 tones
-     - the generator's model of demodulation, window sequencing, descriptors, window flags and frames
-     - each record of each frame (header, I, Q, flags, first and last), and the drop, abort and saturation events
-     - 91,060 demodulator indices (183,468 cycles), 24 windows and 22 frames
+     - the generator's model of demodulation, window sequencing, descriptors, window flags and frames, and of the drain and discard hand-over to the tracking loop
+     - each record of each frame (header, I, Q, flags, offset, first and last), each drained pair with its window fields, the cycles of each drain, its announcement and its offer, each discarded window's tag and cycle, and the drop, abort and saturation events
+     - 102,732 demodulator indices (205,669 cycles), 33 windows, 31 frames and 16 discards
    * - ``unit-pkt``
      - ``tbx_qmon``, disabled, in front of ``tbx_pkt``, both builds
      - frames packed with Python's ``struct`` and ``zlib.crc32``
@@ -552,7 +552,9 @@ The over-range event is compared 2 cycles after its samples and the DC estimate 
 Demodulators
 ~~~~~~~~~~~~
 
-Each flag edge is placed where nothing else sets the same flag, so that an error of one index in any reach changes a frame. Clip bits sit on the edge of each reach and one index outside it (40 indices before the window and 36 after), restarts fall at e + 36 and e + 37, and over-range marks the last index of one window and the first of the next. The run also has back-to-back restarts, a stop with a start at the next index, a window of 34,000 indices of large inputs that saturates 768 tones, and a window that ends as the sums cross full scale, so that some tones saturate only at its last index. Three counter loads follow, 1, 36 and 37 indices after a boundary, each with a clip and a finish in the held sideband that must change nothing.
+Each flag edge is placed where nothing else sets the same flag, so that an error of one index in any reach changes a frame. Clip bits sit on the edge of each reach and one index outside it (40 indices before the window and 36 after), restarts fall at e + 36 and e + 37, and over-range marks the last index of one window and the first of the next. The run also has back-to-back restarts, a stop with a start at the next index, a window of 34,000 indices of large inputs that saturates 768 tones, and a window that ends as the sums cross full scale, so that some tones saturate only at its last index. Six counter loads follow, 1, 35, 36, 36, 37 and 37 indices after a boundary, each with a clip and a finish in the held sideband that must change nothing. The loads at 35, at the second 36 and at the first 37 leave the index before them one cycle long, as a load that changes C mod 8 does.
+
+A pass-through in the testbench stands in for ``tbx_track``. It returns each drained pair TRACK_LATENCY cycles later (12 in ``make unit-demod``), with offset 0 and no retune bit for a window with the loop off, and with a pattern of offsets and retune bits for a window with the loop on, so that every stored bit shows in the records. Every descriptor carries a random tag. Each drain must start four cycles after the first cycle of index e + 34, with ``drain_soon`` four cycles before it, and each pair must carry its two tones, the window's tag, after-land bit and flags. ``frame_ready`` must rise exactly in the cycle after t_r. A closing stretch has a restart far from any drain, a restart and a load held behind a drain with the load's first discard in the drain's last cycle, and a load that finds two descriptors. Every discarded window must reach the port with its tag in the cycle that the datapath chapter gives.
 
 The testbench takes a frame at once, after up to 700 cycles, in the cycle in which the next window completes (three times, found from a strobe inside the unit), or not at all (twice, and each must give a drop event). A frame's first record must leave within 8 cycles of its take and the rest must follow without a gap, and no frame may wait at the end. The generator adds a stretch of short windows only below 1,024 tones, so ``make unit-demod`` does not run it. There is no reset in mid-traffic.
 
