@@ -16,7 +16,7 @@ EQUIV_TOOL := eqcheck
 
 # Units of tbx_top, laid out one by one at 64 tones
 PNR_UNITS ?= tbx_reset_sync tbx_qmon tbx_time tbx_csum tbx_adcfe tbx_regs tbx_pkt \
-             tbx_tone tbx_demod tbx_anly tbx_synth
+             tbx_tone tbx_demod tbx_track tbx_anly tbx_synth
 PNR_NETLIST := $(abspath $(SYNTH_DIR)/small/tbx_top.v)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
