@@ -487,6 +487,24 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``track_closed_1024``
      - a short closed loop at 1,024 tones through two plants stepping by two bins, each tracking pass completing after the next window start
      -
+   * - ``track_commit_at_request``
+     - a commit completing in the cycle t_r of a tracking request, so the pass never starts and the commit's landing clears the loop
+     -
+   * - ``track_return_at_request``
+     - the return to OFF written in the cycle t_r of a tracking request, with ``TRACK_STATUS`` and a_t read just after it
+     -
+   * - ``track_load_in_pass``
+     - a PPS start whose counter load falls inside a tracking pass, and the change landing at the PPS start
+     -
+   * - ``track_load_in_drain``
+     - a PPS start whose counter load discards a landing window while the drain before it runs, so the window waits for that drain and then ends the lockout
+     -
+   * - ``track_stop_landing``
+     - a stop at the boundary where a tracking change was due, and the change landing at the next start from idle
+     -
+   * - ``track_return_settings``
+     - a held headroom write and the return to OFF landing at one start, with one epoch increment
+     -
 
 Every ``GLITCHES`` read in these cases is checked against the model, which counts one event for every flagged record of every frame that reaches the monitor. A dropped frame never reaches it. The model leaves a read unchecked when it falls within 100 cycles of the span in which a frame with glitches may pass the monitor. Monitor settings must be written where the model knows which frame they start at, and the generator stops when a write falls inside the span in which a frame's first record may enter the monitor, unless the write is marked as observed (below).
 
