@@ -490,6 +490,12 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``track_commit_at_request``
      - a commit completing in the cycle t_r of a tracking request, so the pass never starts and the commit's landing clears the loop
      -
+   * - ``track_commit_at_landing``
+     - a commit completing in the first cycle of a tracking landing's start, so the change still lands and the loop learns of it from the count
+     -
+   * - ``track_commit_at_take``
+     - a commit completing in the first cycle of the drain that lands a tracking change, with a_t read after it
+     -
    * - ``track_return_at_request``
      - the return to OFF written in the cycle t_r of a tracking request, with ``TRACK_STATUS`` and a_t read just after it
      -
