@@ -205,9 +205,9 @@ The generator writes ``pps.txt`` from the case's ``pps`` object, which can list 
 Two chips on one PPS
 ~~~~~~~~~~~~~~~~~~~~
 
-``make pps-two-chips`` runs ``tb_two_chips`` with two reduced builds of ``tbx_top`` on one clock. Chip B leaves reset 1, 2 and 3 cycles after chip A, in three runs. Each chip sits in its own ``tb_chip``, which numbers its own cycles, replays the bus program from its own reset, ties the ADC port to zero for digital loopback, holds ``tready`` high, and compares every frame with the model. It also compares its DAC word in every cycle of the run with the model's word in ``dac.txt``. Both chips see one ``pps`` wire, driven from chip A's ``pps.txt``, so chip B sees each pulse 1 to 3 cycles earlier on its own count.
+``make pps-two-chips`` runs ``tb_two_chips`` with two reduced builds of ``tbx_top`` on one clock. Chip B leaves reset 1, 2 and 3 cycles after chip A, in three runs of ``pps_two_chips``, and 2 cycles after it in a fourth run of ``pps_two_chips_track``, which has the loop on. Each chip sits in its own ``tb_chip``, which numbers its own cycles, replays the bus program from its own reset, ties the ADC port to zero for digital loopback, holds ``tready`` high, and compares every frame with the model. It takes the frame length from the record format in byte 21. It also compares its DAC word in every cycle of the run with the model's word in ``dac.txt``. Both chips see one ``pps`` wire, driven from chip A's ``pps.txt``, so chip B sees each pulse 1 to 3 cycles earlier on its own count.
 
-``dv/model/gen_two_chips.py`` writes chip A's files from ``pps_two_chips.json`` and chip B's from the same case with every pulse moved by the skew. It stops unless the model gives both chips the same frames, loads both counters in the same cycle and gives both the same DAC words from that cycle on. It also stops when the synthesis pipeline holds no old samples at the load, because the bench would then not test that the DAC port drives zero. The case starts windows before the PPS start, so that the load cuts them, and sets a tolerance of 0, which is below 4(W + 3) = 44, so the two pulses after the load qualify only when the expected time follows the start pulse.
+``dv/model/gen_two_chips.py`` writes chip A's files from the case and chip B's from the same case with every pulse moved by the skew. It stops unless the model gives both chips the same frames, loads both counters in the same cycle and gives both the same DAC words from that cycle on. It also stops when the synthesis pipeline holds no old samples at the load, because the bench would then not test that the DAC port drives zero. Both cases start windows before the PPS start, so that the load cuts them, and set a tolerance of 0, which is below 4(W + 3) = 44, so the two pulses after the load in ``pps_two_chips`` qualify only when the expected time follows the start pulse.
 
 The bench compares the DAC words of both chips in every cycle from chip A's load cycle (the first line of ``loads.txt``) to the end of the run. It fails when the model does not load chip B exactly skew cycles earlier on its own count, when a DAC word of the 128 cycles after the load is not zero, when no DAC word after the load is non-zero, and when the chips send different numbers of frames or frames that differ in any byte. Its files are listed in ``dv/tb/two_chips.f``.
 
@@ -355,6 +355,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``pps_two_chips``
      - the case of ``make pps-two-chips`` on one chip: lock, arm and a PPS start while windows run, with a load that changes C mod 8, a tolerance of 0 and two later pulses that qualify
      - R7
+   * - ``pps_two_chips_track``
+     - the loop-on case of ``make pps-two-chips`` on one chip: two tones moved by the loop in digital loopback, and a PPS start whose counter load comes while a tracking change is in flight, which lands at the PPS start
+     -
    * - ``pps_exact_period_w1``, ``pps_exact_period_w40``
      - at ``PPS_WIDTH`` 1 and 40, a PPS start from idle at a tolerance of 0 with pulses exactly one period apart, then a second start while windows run at a tolerance of 8 with pulses moved by up to one cycle, which gives errors of +4 counter units before the load and -8, +8 and -4 after it. Every pulse after each load qualifies, and ``PPS_CAPTURE_LO`` shows the start pulse on the old scale and the later pulses on the new one. Two of the four loads of the pair change C mod 8
      - A5
@@ -449,7 +452,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - sweep GO while the loop moves tones and a mode write while a sweep runs, both rejected, and the loop turned on after a sweep
      -
    * - ``track_commit_cancel``
-     - N = 1,024 and D = 255: commits while a pass runs, while a landing is armed for a start within three channel samples of the commit (it lands) and for a later start (it never lands), with every record's offset compared
+     - N = 1,024 and D = 255: commits while a pass runs, while a landing is armed for a start within three channel samples of the commit (it lands) and for a later start (it never lands), with every record's offset compared, and ``TRACK_STATUS`` bit 1 read on both sides of a request, of the drain that takes a landing window and of a cancel
      -
    * - ``track_restart_pps``
      - a restart and a PPS start, each inside the first window after a tracking landing, whose discarded windows end the lockout, and the loop moves the tones again after each
@@ -465,6 +468,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      -
    * - ``track_mode_cycle``
      - OFF to RUN to HOLD to RUN to OFF while frames flow under 60% random ``tready``, and the record format switches at the epoch boundaries and the tones return to their table words
+     -
+   * - ``track_off_idle``
+     - the loop setting while idle: RUN and then OFF before any window runs with the loop on leave nothing pending, ``TRACK_STATUS`` shows the loop on from the start that turns it on and still after a stop, OFF after that stop is the return to OFF, and so is OFF written after a start from idle before its first window
      -
    * - ``track_settings_landing``
      - settings landing at the same start as a tracking landing, with one epoch increment
@@ -486,6 +492,30 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      -
    * - ``track_closed_1024``
      - a short closed loop at 1,024 tones through two plants stepping by two bins, each tracking pass completing after the next window start
+     -
+   * - ``track_commit_at_request``
+     - a commit completing in the cycle t_r of a tracking request, so the pass never starts and the commit's landing clears the loop
+     -
+   * - ``track_commit_at_landing``
+     - a commit completing in the first cycle of a tracking landing's start, so the change still lands and the loop learns of it from the count
+     -
+   * - ``track_commit_at_take``
+     - a commit completing in the first cycle of the drain that lands a tracking change, with a_t read after it
+     -
+   * - ``track_return_at_request``
+     - the return to OFF written in the cycle t_r of a tracking request, with ``TRACK_STATUS`` and a_t read just after it
+     -
+   * - ``track_load_in_pass``
+     - a PPS start whose counter load falls inside a tracking pass, and the change landing at the PPS start
+     -
+   * - ``track_load_in_drain``
+     - a PPS start whose counter load discards a landing window while the drain before it runs, so the window waits for that drain and then ends the lockout
+     -
+   * - ``track_stop_landing``
+     - a stop at the boundary where a tracking change was due, and the change landing at the next start from idle
+     -
+   * - ``track_return_settings``
+     - a held headroom write and the return to OFF landing at one start, with one epoch increment
      -
 
 Every ``GLITCHES`` read in these cases is checked against the model, which counts one event for every flagged record of every frame that reaches the monitor. A dropped frame never reaches it. The model leaves a read unchecked when it falls within 100 cycles of the span in which a frame with glitches may pass the monitor. Monitor settings must be written where the model knows which frame they start at, and the generator stops when a write falls inside the span in which a frame's first record may enter the monitor, unless the write is marked as observed (below).
@@ -578,9 +608,9 @@ The generators below do not call ``dv/model``. Each holds its own model of the d
      - six segments from reset, 2,502 cycles and 1,095 outputs
    * - ``unit-demod``
      - ``tbx_demod`` at 1,024 tones
-     - the generator's model of demodulation, window sequencing, descriptors, window flags and frames
-     - each record of each frame (header, I, Q, flags, first and last), and the drop, abort and saturation events
-     - 91,060 demodulator indices (183,468 cycles), 24 windows and 22 frames
+     - the generator's model of demodulation, window sequencing, descriptors, window flags and frames, and of the drain and discard hand-over to the tracking loop
+     - each record of each frame (header, I, Q, flags, offset, first and last), each drained pair with its window fields, the cycles of each drain, its announcement and its offer, each discarded window's tag and cycle, and the drop, abort and saturation events
+     - 102,732 demodulator indices (205,669 cycles), 33 windows, 31 frames and 16 discards
    * - ``unit-pkt``
      - ``tbx_qmon``, disabled, in front of ``tbx_pkt``, both builds
      - frames packed with Python's ``struct`` and ``zlib.crc32``
@@ -624,7 +654,9 @@ The over-range event is compared 2 cycles after its samples and the DC estimate 
 Demodulators
 ~~~~~~~~~~~~
 
-Each flag edge is placed where nothing else sets the same flag, so that an error of one index in any reach changes a frame. Clip bits sit on the edge of each reach and one index outside it (40 indices before the window and 36 after), restarts fall at e + 36 and e + 37, and over-range marks the last index of one window and the first of the next. The run also has back-to-back restarts, a stop with a start at the next index, a window of 34,000 indices of large inputs that saturates 768 tones, and a window that ends as the sums cross full scale, so that some tones saturate only at its last index. Three counter loads follow, 1, 36 and 37 indices after a boundary, each with a clip and a finish in the held sideband that must change nothing.
+Each flag edge is placed where nothing else sets the same flag, so that an error of one index in any reach changes a frame. Clip bits sit on the edge of each reach and one index outside it (40 indices before the window and 36 after), restarts fall at e + 36 and e + 37, and over-range marks the last index of one window and the first of the next. The run also has back-to-back restarts, a stop with a start at the next index, a window of 34,000 indices of large inputs that saturates 768 tones, and a window that ends as the sums cross full scale, so that some tones saturate only at its last index. Six counter loads follow, 1, 35, 36, 36, 37 and 37 indices after a boundary, each with a clip and a finish in the held sideband that must change nothing. The loads at 35, at the second 36 and at the first 37 leave the index before them one cycle long, as a load that changes C mod 8 does.
+
+A pass-through in the testbench stands in for ``tbx_track``. It returns each drained pair TRACK_LATENCY cycles later (12 in ``make unit-demod``), with offset 0 and no retune bit for a window with the loop off, and with a pattern of offsets and retune bits for a window with the loop on, so that every stored bit shows in the records. Every descriptor carries a random tag. Each drain must start four cycles after the first cycle of index e + 34, with ``drain_soon`` four cycles before it, and each pair must carry its two tones, the window's tag, after-land bit and flags. ``frame_ready`` must rise exactly in the cycle after t_r. A closing stretch has a restart far from any drain, a restart and a load held behind a drain with the load's first discard in the drain's last cycle, and a load that finds two descriptors. Every discarded window must reach the port with its tag in the cycle that the datapath chapter gives.
 
 The testbench takes a frame at once, after up to 700 cycles, in the cycle in which the next window completes (three times, found from a strobe inside the unit), or not at all (twice, and each must give a drop event). A frame's first record must leave within 8 cycles of its take and the rest must follow without a gap, and no frame may wait at the end. The generator adds a stretch of short windows only below 1,024 tones, so ``make unit-demod`` does not run it. There is no reset in mid-traffic.
 
