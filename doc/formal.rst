@@ -10,7 +10,45 @@ Running the proofs
 
 ``make formal`` runs the proofs with SymbiYosys, half as many at a time as the machine has cores (``FORMAL_JOBS``). Each proof has its work folder in ``build/formal/<unit>_<task>`` and its log in ``build/formal/<unit>_<task>.log``. The target prints a line as each proof starts and ends and closes with ``formal: N passed, M failed``. It fails when a proof fails, ends undecided or runs past its limit of 240 s, which you can change with ``FORMAL_LIMIT``. A failed proof leaves its trace in ``engine_0/trace.vcd`` of the work folder, and a failed induction step leaves ``trace_induct.vcd``.
 
-``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod`` and ``tbx_pkt`` with the checkers of the units that they contain, and eleven top-level cases at 64 tones with every checker bound. A failed assertion fails the run, as in ``make test``.
+``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod`` and ``tbx_pkt`` with the checkers of the units that they contain, and thirteen top-level cases at 64 tones with every checker bound. Two of the cases (``track_mode_cycle`` and ``track_commit_cancel``) run the tracking loop, so the frame builder's checker sees frames of both record formats and a change of format between frames. A failed assertion fails the run, as in ``make test``.
+
+Three tasks are left out of ``make formal``. You run each with ``sby -f dv/formal/<unit>.sby <task>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Purpose
+     - Expected result
+   * - ``tbx_regs wait_tight``
+     - the table wait bound one cycle short
+     - fails
+   * - ``tbx_pkt bound_tight``
+     - the frame bound one cycle short
+     - fails
+   * - ``tbx_pkt stream_any``
+     - the stream properties with the record format free
+     - passes, but takes longer than the limit (see Not proved)
+
+The proofs closest to the limit are listed below, each run alone on the 8-core machine while other jobs kept a load of 3 to 5. Every other proof takes under 20 s. Under a heavier load the times grow. The stream task took 197 s at a load of 15.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Time
+   * - ``tbx_demod``
+     - 180 s
+   * - ``tbx_pkt stream``
+     - 174 s
+   * - ``tbx_pkt order``
+     - 137 s
+   * - ``tbx_pps prove``
+     - 77 s
+   * - ``tbx_pkt bound``
+     - 46 s
+   * - ``tbx_pkt reach``
+     - 42 s
 
 In both forms a property has the same name, with the prefix ``p_`` in the harness and ``a_`` in the checker.
 
@@ -29,8 +67,8 @@ Results
    * - ``present``, ``order``
      - a descriptor stays in the FIFO until its pop and leaves unchanged, after exactly the descriptors pushed before it
      - unbounded (PDR)
-   * - ``next_first``
-     - ``next_first`` is the first bit of the descriptor behind the head
+   * - ``next``, ``next_first``
+     - ``next`` is the descriptor behind the head and ``next_first`` is its first bit, whenever the FIFO holds two or more
      - unbounded (PDR)
 
 .. list-table:: Register file (``tbx_regs``, 64 tones, and 16 tones for the wait bound)
@@ -108,30 +146,43 @@ The bound is tight. Task ``wait_tight`` runs the same proof with a limit of 2T -
      - a miss followed by a qualified pulse is reached, at step 11, so the depth holds the whole case
      - reached
 
-.. list-table:: Frame builder (``tbx_pkt``, 16 tones, 12-beat frames)
+.. list-table:: Frame builder (``tbx_pkt``, 16 tones, frames of 12 beats in record format 0 and 15 in format 1)
    :header-rows: 1
 
    * - Property
      - Meaning
+     - Formats
      - Proof
    * - ``held_valid``, ``held_beat``
      - under backpressure ``tvalid`` stays set and ``tdata`` and ``tlast`` stay unchanged
+     - 0 and 1
      - unbounded (k-induction, depth 4)
    * - ``frame_whole``
-     - ``tlast`` is set on every twelfth beat and on no other
+     - ``tlast`` is set on the last beat of every frame and on no other, and no beat leaves before the first record of its frame
+     - 0
      - bounded, 45 cycles
    * - ``beat_owed``, ``frames_owed``
      - no beat leaves without a taken frame, and at most two frames are owed
+     - 0
      - bounded, 45 cycles
    * - ``take_after_records``, ``store_room``
-     - no take while the records of the last one are due, and no write to a full frame store
+     - no take while the records of the last one are due, and no write to a frame store that already holds every beat of the frame
+     - 0
      - bounded, 45 cycles
    * - ``beat_kept``, ``beat_order``, ``beat_last``
      - a beat written to the frame store leaves after exactly the beats written before it, with its data and ``tlast`` unchanged
+     - 0 and 1
      - bounded, 26 cycles
    * - ``frame_bound``
-     - with ``tready`` held high, the last beat of a taken frame is accepted within T + 28 cycles of its take (44 at 16 tones). One cycle less fails, so the bound is tight.
+     - with ``tready`` held high, the last beat of a taken frame is accepted within T + 28 cycles of its take (44 at 16 tones). One cycle less fails (task ``bound_tight``, at step 46), so the bound is tight.
+     - 0 and 1
      - bounded, 78 cycles
+   * - ``tracked_after_plain``, ``plain_after_tracked`` (cover)
+     - a frame of each format is finished after a frame of the other, both at step 54, so the bound task reaches a change of format
+     - 0 and 1
+     - reached
+
+In the column of formats, "0 and 1" means that the format bit of each frame's header is a free input, so every sequence of formats is covered, and "0" means that the harness ties it to 0 (``FORMAT_PLAIN``). A frame's length is taken from the format bit of its first record: 3 + 9T/16 beats in format 0 and 3 + 3T/4 in format 1. The reach task has ``tready``, ``frame_ready`` and the first record held at their earliest, so that the search only chooses the formats.
 
 .. list-table:: Result hand-off (``tbx_demod`` with ``tbx_result_buf``, 16 tones)
    :header-rows: 1
@@ -172,18 +223,40 @@ Every harness holds reset in the first cycle and releases it for good. The other
    * - ``tbx_regs``
      - an APB4 master (setup phase, then an access phase held with its request until ``pready``), a legal sequencer state, all other inputs free
    * - ``tbx_time``
-     - a start or an arm only while ``start_allowed``, never a start with a stop or an arm with a disarm, a delay of at least ``DELAY_MIN``, legal window lengths and load times, the pulse input free
+     - a start or an arm only while ``start_allowed``, never a start with a stop or an arm with a disarm, a delay of at least ``DELAY_MIN``, legal window lengths and load times, the pulse input and the tracking requests free
    * - ``tbx_pps``
      - the settings fixed from reset as constants, PPS enabled no earlier than three cycles after reset, a miss limit of 0 to 3, counter loads in any cycle to any multiple of 16 below 4,096, the pulse input free
    * - ``tbx_pkt``
-     - records 1 to 18 cycles after each take (the demodulators' 8 and the monitor's 10), T of them without a gap and with the header held, ``frame_ready`` and ``tready`` free
+     - records 1 to 18 cycles after each take (the demodulators' 8 and the monitor's 10), T of them without a gap and with the header held, the format bit free or tied to 0 as the frame builder's table gives, the record offset free, ``frame_ready`` and ``tready`` free
    * - ``tbx_demod``
      - window markers as the sequencer issues them (an abort only with a start, an end only in an open window, a descriptor for every start), windows of at least 64 channel samples, the drained pairs returned 12 cycles later as the loop returns them, a take only of a waiting frame and only between frames
 
 The demodulator windows are far shorter than ``N_MIN``, so every legal length is covered. The data inputs of the demodulator are tied to zero because no property reads them. The descriptor FIFO carries a 2-bit tag and the first bit in place of a full descriptor, which it never looks into. The frame-store order check compares the low byte of each beat, because every bit takes the same path and the CRC in the top bits only slows the solver.
 
+Tracking additions
+------------------
+
+The proofs were brought up to the tracking loop as follows.
+
+- The frame builder's harness drives the record offset and the header's format bit and takes each frame's length from its format. The stream task ties the format to 0, and the other tasks leave it free.
+- The descriptor FIFO proof covers the new ``next`` output, which the demodulators read for the land tag of the window behind the head.
+- The register file's proofs cover the region hand-off, the tracking passes and their cancel, and the tracking page under a rejected write, as its table gives.
+- The result hand-off harness returns the drained pairs to the demodulator through a pass-through of 12 cycles.
+- The sequencer harness leaves the new requests (``change_track``, ``change_off``, ``change_cancel`` and ``track_on_next``) free, and its four properties hold with them.
+
+The following parts of the loop have no proof.
+
+- The tracking-change protocol: the request, the tracking pass, the landing at a window start with the count K, the cancel by a commit or the return to OFF, and the lockout. The sequencer's rules for it are concurrent assertions inside ``tbx_time`` (for example ``a_count_at_track_landing``, ``a_no_track_landing_after_cancel`` and ``a_loop_off_at_return``), which run in simulation only.
+- ``tbx_track`` and ``tbx_track_tone``: measurement, decisions, clearing and the per-tone memory. They are checked by their unit testbench and the top-level cases against the model.
+- The loop state, the count K and the tracking landing in ``tbx_time``. The sequencer harness does not look at them.
+- The contents of a format 1 record (the offset, the zero byte and the retune bit), which are data like the rest of the frame.
+- The tracking tags of a descriptor. The FIFO proof carries a 2-bit tag in place of the descriptor, which covers the tags only because the FIFO never looks into them.
+
 Not proved
 ----------
+
+- The stream properties of the frame builder (``frame_whole``, ``beat_owed``, ``frames_owed``, ``take_after_records`` and ``store_room``) are not proved for frames of record format 1. With the format free, the check to 45 cycles (task ``stream_any``) took 680 s, nearly three times the limit, although it passed. With the format tied to 0 it takes about 190 s. Frames of format 1 on the stream are checked in simulation by the checker ``tbx_pkt_sva`` in the unit testbench of ``tbx_pkt`` and in the two tracking cases of ``make formal-sva``.
+- The result hand-off is proved with the drained pairs returned 12 cycles after the drain, but the loop as built returns them after ``LAT_TRACK`` (4) cycles. The built latency is checked only in simulation, by the demodulator's assertion that the pairs from the loop are those drained ``TRACK_LATENCY`` cycles before.
 
 - The frame builder's framing, order and completion bound are proved only to the depths given, which cover the first frame or two after reset. The PDR and k-induction attempts did not converge within the time limit.
 - The result hand-off is proved only to 300 cycles, which hold the first window from its start to the end of its read and the finish of the second. A PDR run of the same harness proved every depth in 483 s, beyond the time limit.
