@@ -24,7 +24,7 @@ module tbx_demod_formal
   // at 16 tones, as every legal length does.
   localparam int unsigned WINDOW_MIN = 64;
   localparam int unsigned SPAN_BITS = $clog2(WINDOW_MIN + 1);
-  localparam int unsigned TRACK_LATENCY = 12;
+  localparam int unsigned TRACK_LATENCY = LAT_TRACK;
 
   typedef struct packed {
     ref_sign_t [TONES-1:0] sign;

@@ -1,6 +1,6 @@
 # Tabuaeran-FMUX
 
-Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of superconducting resonators, written in SystemVerilog. It drives up to 1,024 tones through a 16-channel, 2x-oversampled synthesis filter bank at 450 MHz (four converter samples per cycle), takes the returning signal through the matching analysis bank, demodulates every tone by the sign bits of its own generator, judges every tone's output against its own running statistics, and sends one CRC-protected frame of I, Q and flags per window on AXI4-Stream. You control it over APB4, and a PPS input starts several chips on the same sample.
+Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of superconducting resonators, written in SystemVerilog. It drives up to 1,024 tones through a 16-channel, 2x-oversampled synthesis filter bank at 450 MHz (four converter samples per cycle), takes the returning signal through the matching analysis bank, demodulates every tone by the sign bits of its own generator, judges every tone's output against its own running statistics, and sends one CRC-protected frame of I, Q and flags per window on AXI4-Stream. A resonance-tracking loop can keep every tone on its resonator by moving its frequency word in whole bins, and then each record also carries the offset in force. You control it over APB4, and a PPS input starts several chips on the same sample.
 
 ```
  APB4 --> tbx_regs (registers, tone table, staging, sweep) -----+
@@ -12,7 +12,10 @@ Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of sup
     | (reference delay)  ADC port --> tbx_adcfe --> tbx_anly
     v                                                  |
  tbx_demod <-------------------------------------------+
-    | double-buffered result buffer
+    | drain, two tones a cycle
+    v
+ tbx_track (resonance tracking) --> double-buffered result buffer
+    |          | tracking passes to the staging pass in tbx_regs
     v
  tbx_qmon (running mean and variance, k-sigma flags) --> tbx_pkt (frame, CRC-32, one-frame FIFO) --> AXI4-Stream
 ```
@@ -26,7 +29,11 @@ Release 1.0 (2026-12-21) contains:
 - the bit-accurate reference model, the unit testbenches, the top-level cases, the formal proofs and the seeded faults with their equivalence proofs (`dv/`)
 - the synthesis, layout, joined-timing, equivalence and gate-level flow (`syn/`, `tools/`)
 
-The results below were measured on this release, and the known issues after them are those that remain in it.
+### Since release 1.0
+
+The resonance-tracking loop has been added on top of release 1.0. It is complete in the RTL, the specification, the model and the tests, and is not yet part of a release: the implementation flow (synthesis, layout, joined timing, equivalence and gate-level runs) has been rerun on it only in part, as the results and known issues below say.
+
+The results below name the design they were measured on. The known issues after them are those that remain.
 
 ## Features
 
@@ -40,6 +47,8 @@ The results below were measured on this release, and the known issues after them
 - Headroom and front-end settings written while windows run are held and land at the next window start with a new epoch, so every window they reach is flagged.
 - A quality monitor with per-tone running mean and variance in SRAM, a k-sigma decision without square root or divide, warm-up, substitution by the mean, restart after consecutive flags or a new epoch, and a glitch counter.
 - PPS qualification (minimum width, period and tolerance, missing pulses, re-acquisition, capture) and a start armed on a qualified pulse that loads the sample counter, so chips fed the same PPS and program drive the same samples cycle by cycle.
+- A resonance-tracking loop (`tbx_track`) on the demodulators' drain, two tones a cycle: per tone a calibrated error Im(eta x z), an outlier test with a run count that re-acquires after a lasting jump, a filtered estimate of the resonance with gain shift and bound, and a decision with hysteresis and maximum step. A move is staged by a tracking pass and lands at a window start without a new epoch or a reconfiguration flag, so only the records of the moved tones around the landing are marked. Modes OFF, RUN and HOLD, exclusion with the sweep, cancellation by a commit, and a return to OFF that puts every tone back on its table word.
+- While the loop is on, frames carry 12-byte records with the offset in force, flag bit 7 marks the records around a retune, and the quality monitor re-seeds a retuned tone's mean instead of flagging it.
 - A register header for software in `sw/tbx_regs.h`.
 
 ## Documents
@@ -57,7 +66,7 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator -Wall and slang on both builds |
-| `test` | the model's own tests, every unit testbench, every top-level case at 64 tones, the two-chip PPS test, the glitch target, 13 cases from a random start on two seeds, and the output-path, sweep and noise-floor cases at 1,024 tones, several at a time |
+| `test` | the model's own tests, every unit testbench, every top-level case at 64 tones (closed-loop tracking cases through a resonator plant in the converter model among them), the two-chip PPS test with and without the loop, the glitch target, 13 cases from a random start on two seeds, and the output-path (both record formats), sweep, closed-loop and noise-floor cases at 1,024 tones, several at a time |
 | `elab` | synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `coverage` | the same testbenches built with Verilator coverage, checked for 90% of RTL lines and branches and every cover point |
 | `formal` | SymbiYosys proofs of the FIFOs, hand-offs, sequencer and PPS qualifier (`doc/formal.rst`) |
