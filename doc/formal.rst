@@ -38,7 +38,7 @@ The proofs closest to the limit are listed below, each run alone on the 8-core m
    * - Proof
      - Time
    * - ``tbx_demod``
-     - 180 s
+     - 193 s
    * - ``tbx_pkt stream``
      - 174 s
    * - ``tbx_pkt order``
