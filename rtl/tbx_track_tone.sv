@@ -34,8 +34,11 @@ module tbx_track_tone
   localparam int unsigned RUN_BITS = 8;
   localparam int unsigned BIN_SHIFT = 8;
   localparam int unsigned BYTE_BITS = 8;
-  localparam int unsigned PIECE_BITS = ETA_BITS + BYTE_BITS;
-  localparam int unsigned UPPER_BITS = PIECE_BITS + 2;
+  localparam int unsigned PIECE_BITS = 2 * BYTE_BITS;
+  localparam int unsigned HIGH_SUM_BITS = PIECE_BITS + 1;
+  localparam int unsigned CROSS_SUM_BITS = PIECE_BITS + 2;
+  localparam int unsigned LOW_SUM_BITS = PIECE_BITS + 2;
+  localparam int unsigned MIDDLE_BITS = CROSS_SUM_BITS + 1;
   localparam int unsigned SUM_BITS = 2 * ETA_BITS + 1;
   localparam int unsigned ROUNDED_BITS = SUM_BITS - TRACK_ERROR_SHIFT;
   localparam int unsigned HALF_ERROR = 1 << (TRACK_ERROR_SHIFT - 1);
@@ -56,68 +59,73 @@ module tbx_track_tone
   typedef logic signed [DIFF_BITS-1:0] diff_t;
 
   // Scaled record and error
-  logic signed [     ACC_BITS-1:0] scaled_i_2;
-  logic signed [     ACC_BITS-1:0] scaled_q_2;
-  logic                            saturated_2;
-  error_t                          zs_re_3;
-  error_t                          zs_im_3;
-  logic                            saturated_3;
-  logic signed [   PIECE_BITS-1:0] piece_a_high_4;
-  logic signed [   PIECE_BITS-1:0] piece_a_low_4;
-  logic signed [   PIECE_BITS-1:0] piece_b_high_4;
-  logic signed [   PIECE_BITS-1:0] piece_b_low_4;
-  logic signed [     PIECE_BITS:0] high_sum_5;
-  logic signed [     PIECE_BITS:0] low_sum_5;
-  logic signed [   UPPER_BITS-1:0] upper_5;
-  logic signed [ ROUNDED_BITS-1:0] wide_error_6;
-  error_t                          error_6;
-  error_t                          error_7;
-  logic                            error_ok_7;
+  logic signed [      ACC_BITS-1:0] scaled_i_2;
+  logic signed [      ACC_BITS-1:0] scaled_q_2;
+  logic                             saturated_2;
+  error_t                           zs_re_3;
+  error_t                           zs_im_3;
+  logic                             saturated_3;
+  logic signed [     BYTE_BITS-1:0] eta_high_3        [    2];
+  logic        [     BYTE_BITS-1:0] eta_low_3         [    2];
+  logic signed [     BYTE_BITS-1:0] zs_high_3         [    2];
+  logic        [     BYTE_BITS-1:0] zs_low_3          [    2];
+  logic signed [    PIECE_BITS-1:0] high_high_4       [    2];
+  logic signed [    PIECE_BITS-1:0] high_low_4        [    2];
+  logic signed [    PIECE_BITS-1:0] low_high_4        [    2];
+  logic        [    PIECE_BITS-1:0] low_low_4         [    2];
+  logic signed [ HIGH_SUM_BITS-1:0] high_sum_5;
+  logic signed [CROSS_SUM_BITS-1:0] cross_sum_5;
+  logic        [  LOW_SUM_BITS-1:0] low_sum_5;
+  logic signed [ HIGH_SUM_BITS-1:0] high_sum_6;
+  logic signed [   MIDDLE_BITS-1:0] middle_6;
+  logic signed [  ROUNDED_BITS-1:0] wide_error_7;
+  error_t                           error_7;
+  logic                             error_ok_8;
+  logic                             usable_8;
+  logic                             outlier_8;
 
   // Tone state carried along
-  offset_t                         applied_q         [ 4:13];
-  offset_t                         decided_q         [ 4:13];
-  estimate_t                       estimate_q        [ 4:10];
-  logic        [     RUN_BITS-1:0] run_q             [  4:8];
-  logic        [     RUN_BITS-1:0] run_new_9;
-  logic        [     RUN_BITS-1:0] run_new_q         [ 9:13];
-  estimate_t                       estimate_new_q    [12:13];
-  diff_t                           base_q            [  4:7];
-  logic                            screen_q          [  4:7];
+  offset_t                          applied_q         [ 4:13];
+  offset_t                          decided_q         [ 4:13];
+  estimate_t                        estimate_q        [ 4:10];
+  logic        [      RUN_BITS-1:0] run_q             [  4:8];
+  logic        [      RUN_BITS-1:0] run_new_9;
+  logic        [      RUN_BITS-1:0] run_new_q         [ 9:13];
+  estimate_t                        estimate_new_q    [12:13];
+  diff_t                            base_q            [  4:7];
+  logic                             screen_q          [  4:8];
 
   // Estimate update
-  logic signed [    SCALED_BITS:0] target_8;
-  diff_t                           diff_8;
-  logic                            usable_8;
-  logic                            outlier_8;
-  logic        [     RUN_BITS-1:0] run_next;
-  logic        [ESTIMATE_BITS-1:0] bound;
-  logic signed [    SCALED_BITS:0] target_9;
-  logic signed [    STEP_BITS-1:0] step_9;
-  logic                            target_high_9;
-  logic                            target_low_9;
-  logic                            usable_9;
-  logic signed [    STEP_BITS-1:0] update_10;
-  estimate_t                       target_limited_10;
-  logic                            target_hit_10;
-  logic                            usable_10;
-  logic                            reacquire_10;
-  logic                            update_high_10;
-  logic                            update_low_10;
-  estimate_t                       update_limited_10;
+  logic signed [     SCALED_BITS:0] target_8;
+  diff_t                            diff_8;
+  logic        [      RUN_BITS-1:0] run_next;
+  logic        [ ESTIMATE_BITS-1:0] bound;
+  logic signed [     SCALED_BITS:0] target_9;
+  logic signed [     STEP_BITS-1:0] step_9;
+  logic                             target_high_9;
+  logic                             target_low_9;
+  logic                             usable_9;
+  logic signed [     STEP_BITS-1:0] update_10;
+  estimate_t                        target_limited_10;
+  logic                             target_hit_10;
+  logic                             usable_10;
+  logic                             reacquire_10;
+  logic                             update_high_10;
+  logic                             update_low_10;
+  estimate_t                        update_limited_10;
 
   // Decision
-  diff_t                           distance_12;
-  logic                            taken_12;
-  logic        [    DIFF_BITS-1:0] threshold;
-  logic                            far_13;
-  logic signed [    JUMP_BITS-1:0] jump_13;
-  logic                            taken_13;
-  logic signed [    MOVE_BITS-1:0] step_limit;
-  offset_t                         move_up_13;
-  offset_t                         move_down_13;
-  offset_t                         move_jump_13;
-  offset_t                         moved_13;
+  diff_t                            distance_12;
+  logic                             taken_12;
+  logic        [     DIFF_BITS-1:0] threshold;
+  logic                             far_13;
+  logic signed [     JUMP_BITS-1:0] jump_13;
+  logic                             taken_13;
+  logic signed [     MOVE_BITS-1:0] step_limit;
+  offset_t                          move_up_13;
+  offset_t                          move_down_13;
+  offset_t                          move_jump_13;
+  offset_t                          moved_13;
 
   // Clamp a 32-bit value to 16 bits
   function automatic error_t saturate(input logic signed [ACC_BITS-1:0] value);
@@ -155,12 +163,23 @@ module tbx_track_tone
   // Flag a moved tone in the windows around its landing
   assign retune_3 = retune_window && (decided_3 != applied_3);
 
-  // Stage 3: multiply eta by the high byte (signed) and the low byte (unsigned) of zs
+  // Stage 3: multiply the bytes of eta and zs, high bytes signed and low bytes unsigned
+  // Term 0 is re(eta) x im(zs) and term 1 is im(eta) x re(zs). Every piece fits 16 bits.
+  assign eta_high_3 = '{eta_re_3[ETA_BITS-1:BYTE_BITS], eta_im_3[ETA_BITS-1:BYTE_BITS]};
+  assign eta_low_3 = '{eta_re_3[BYTE_BITS-1:0], eta_im_3[BYTE_BITS-1:0]};
+  assign zs_high_3 = '{
+          zs_im_3[TRACK_ERROR_BITS-1:BYTE_BITS],
+          zs_re_3[TRACK_ERROR_BITS-1:BYTE_BITS]
+      };
+  assign zs_low_3 = '{zs_im_3[BYTE_BITS-1:0], zs_re_3[BYTE_BITS-1:0]};
+
   always_ff @(posedge clk) begin
-    piece_a_high_4 <= eta_re_3 * $signed(zs_im_3[TRACK_ERROR_BITS-1:BYTE_BITS]);
-    piece_a_low_4  <= eta_re_3 * $signed({1'b0, zs_im_3[BYTE_BITS-1:0]});
-    piece_b_high_4 <= eta_im_3 * $signed(zs_re_3[TRACK_ERROR_BITS-1:BYTE_BITS]);
-    piece_b_low_4  <= eta_im_3 * $signed({1'b0, zs_re_3[BYTE_BITS-1:0]});
+    for (int term = 0; term < 2; term++) begin
+      high_high_4[term] <= eta_high_3[term] * zs_high_3[term];
+      high_low_4[term]  <= eta_high_3[term] * $signed({1'b0, zs_low_3[term]});
+      low_high_4[term]  <= $signed({1'b0, eta_low_3[term]}) * zs_high_3[term];
+      low_low_4[term]   <= eta_low_3[term] * zs_low_3[term];
+    end
   end
 
   // Carry the state to where it is used
@@ -182,7 +201,9 @@ module tbx_track_tone
       run_q[stage] <= run_q[stage-1];
     end
     for (int stage = 5; stage <= 7; stage++) begin
-      base_q[stage]   <= base_q[stage-1];
+      base_q[stage] <= base_q[stage-1];
+    end
+    for (int stage = 5; stage <= 8; stage++) begin
       screen_q[stage] <= screen_q[stage-1];
     end
     for (int stage = 10; stage <= 13; stage++) begin
@@ -193,43 +214,47 @@ module tbx_track_tone
     run_new_q[9] <= run_new_9;
   end
 
-  // Stage 4: add the high pieces, and the low pieces with the rounding half
+  // Stage 4: add the pieces of equal weight, the low ones with the rounding half
   always_ff @(posedge clk) begin
-    high_sum_5 <= (PIECE_BITS + 1)'(piece_a_high_4) + (PIECE_BITS + 1)'(piece_b_high_4);
-    low_sum_5 <= (PIECE_BITS + 1)'(piece_a_low_4) + (PIECE_BITS + 1)'(piece_b_low_4) + $signed(
-        (PIECE_BITS + 1)'(HALF_ERROR)
-    );
+    high_sum_5 <= HIGH_SUM_BITS'(high_high_4[0]) + HIGH_SUM_BITS'(high_high_4[1]);
+    cross_sum_5 <= CROSS_SUM_BITS'(high_low_4[0]) + CROSS_SUM_BITS'(low_high_4[0])
+        + CROSS_SUM_BITS'(high_low_4[1]) + CROSS_SUM_BITS'(low_high_4[1]);
+    low_sum_5 <= LOW_SUM_BITS'(low_low_4[0]) + LOW_SUM_BITS'(low_low_4[1])
+        + LOW_SUM_BITS'(HALF_ERROR);
   end
 
-  // Stage 5: join the halves above bit 8 and keep the sum from bit 14 up
-  // The low 8 bits of the low half lie below the whole high half, so they are dropped.
-  assign upper_5 = UPPER_BITS'(high_sum_5) + UPPER_BITS'(low_sum_5 >>> BYTE_BITS);
-
+  // Stage 5: carry the low sum into the cross sum
+  // The low 8 bits of the low sum lie below every other piece, so they are dropped.
   always_ff @(posedge clk) begin
-    wide_error_6 <= ROUNDED_BITS'(upper_5 >>> (TRACK_ERROR_SHIFT - BYTE_BITS));
+    high_sum_6 <= high_sum_5;
+    middle_6   <= MIDDLE_BITS'(cross_sum_5) + MIDDLE_BITS'(low_sum_5 >> BYTE_BITS);
   end
 
-  // Stage 6: saturate e and test it against the outlier limit
-  assign error_6 = saturate_error(wide_error_6);
+  // Stage 6: add the high sum and keep the total from bit 14 up
+  // The high sum has weight 2^16, so only the middle sum's bits from 6 up reach the adder.
+  always_ff @(posedge clk) begin
+    wide_error_7 <= (ROUNDED_BITS'(high_sum_6) <<< (2 * BYTE_BITS - TRACK_ERROR_SHIFT))
+        + ROUNDED_BITS'(middle_6 >>> (TRACK_ERROR_SHIFT - BYTE_BITS));
+  end
+
+  // Stage 7: saturate e, test it against the outlier limit and form 256 p + e and 256 p + e - f
+  assign error_7 = saturate_error(wide_error_7);
 
   always_ff @(posedge clk) begin
-    error_7 <= error_6;
-    error_ok_7 <= (LIMIT_BITS'(error_6) <= $signed(
+    error_ok_8 <= (LIMIT_BITS'(error_7) <= $signed(
         {2'b00, cfg.outlier_limit}
-    )) && (LIMIT_BITS'(error_6) >= -$signed(
+    )) && (LIMIT_BITS'(error_7) >= -$signed(
         {2'b00, cfg.outlier_limit}
     ));
-  end
-
-  // Stage 7: form 256 p + e and 256 p + e - f, and sort the record
-  always_ff @(posedge clk) begin
     target_8 <= (SCALED_BITS + 1)'($signed(
         {applied_q[7], BIN_SHIFT'(0)}
     )) + (SCALED_BITS + 1)'(error_7);
     diff_8 <= base_q[7] + DIFF_BITS'(error_7);
-    usable_8 <= screen_q[7] && error_ok_7;
-    outlier_8 <= screen_q[7] && !error_ok_7;
   end
+
+  // Sort the record
+  assign usable_8 = screen_q[8] && error_ok_8;
+  assign outlier_8 = screen_q[8] && !error_ok_8;
 
   // Stage 8: shift 2 (256 p + e - f) by G, count the outlier run and bound 256 p + e
   assign run_next = (run_q[8] == RUN_MAX) ? RUN_MAX : run_q[8] + 1'b1;
