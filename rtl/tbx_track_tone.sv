@@ -198,13 +198,11 @@ module tbx_track_tone
       estimate_q[stage] <= estimate_q[stage-1];
     end
     for (int stage = 5; stage <= 8; stage++) begin
-      run_q[stage] <= run_q[stage-1];
+      run_q[stage]    <= run_q[stage-1];
+      screen_q[stage] <= screen_q[stage-1];
     end
     for (int stage = 5; stage <= 7; stage++) begin
       base_q[stage] <= base_q[stage-1];
-    end
-    for (int stage = 5; stage <= 8; stage++) begin
-      screen_q[stage] <= screen_q[stage-1];
     end
     for (int stage = 10; stage <= 13; stage++) begin
       run_new_q[stage] <= run_new_q[stage-1];
