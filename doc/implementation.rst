@@ -353,6 +353,25 @@ Gate-level run, measured by ``make gate-sim`` and ``make gate-sim-routed`` on ``
 
 The testbench compares ``dac_data`` with the model on every cycle. It also probes an internal record stream that a netlist does not have, so the gate-level runs compile it with ``TB_NO_RECORD_PROBE`` defined, and the monitor records are not logged. The control outputs checked are ``pready``, ``pslverr`` and ``axis_tvalid`` on every cycle after the internal reset is released, ``prdata`` while ``pready`` is asserted, and ``axis_tlast`` and ``axis_tkeep`` while ``axis_tvalid`` is asserted (``dv/gate/tb_known_outputs.sv``).
 
+Tracked design
+~~~~~~~~~~~~~~
+
+The resonance-tracking loop changed ``tbx_demod``, ``tbx_qmon``, ``tbx_pkt``, ``tbx_regs``, ``tbx_time`` and ``tbx_tone`` and added ``tbx_track``, which synthesis keeps whole and the layout takes as a unit of its own. On the tracked design only synthesis and the layout of ``tbx_track`` have been run so far. Every other layout, joined timing, equivalence and gate-level figure in this chapter was measured on release 1.0 and has not been repeated.
+
+.. list-table:: Tracked design, commit ``440f28f`` (RTL as in the README)
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make synth-product``
+     - met, worst slack +35.5 ps, no negative slack, worst path from ``u_regs.u_track_regs.u_counters.counter[2][1]`` to itself
+   * - ``make synth-small``
+     - met, worst slack +2.9 ps, no negative slack, worst path from ``u_regs/address[4]`` to ``prdata[24]``
+   * - ``make pnr-tbx_track``, 64 tones
+     - 49,983 cells, 49,258 of 49,258 nets routed, no router DRC violation; setup +498.3 ps (WC) and +756.4 ps (BC), hold +63.5 ps (WC) and +4.1 ps (BC)
+
+Before the error products of ``tbx_track_tone`` were split into 8 x 8 byte products over three adder stages, both builds missed the clock on them, by 195.2 ps at 64 tones and 127.2 ps at 1,024 tones. The worst setup path of the routed ``tbx_track`` runs from the port ``ctl`` to the port ``status`` and is set by the two 600 ps port budgets. The worst hold path at BC, 4.1 ps, lies between two registers of the outlier screen.
+
 Caveats
 -------
 
@@ -364,6 +383,7 @@ Caveats
 Not run
 -------
 
+* On the tracked design: the layout of every unit but ``tbx_track``, the joined timing, the equivalence checks and the gate-level runs.
 * Layout of the 64-tone block as one design, and any layout of the 1,024-tone build.
 * Equivalence and gate-level runs of the 1,024-tone build.
 * Gate-level runs of any case but ``loopback_basic``, and any gate-level run with timing.
