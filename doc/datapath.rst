@@ -522,14 +522,14 @@ before the split into wq and wr. Offset, amplitude and enable are staged as they
 
 A commit or a return to OFF that completes in a cycle of channel sample m cancels a tracking change in flight. Its pass, if still running, is abandoned at the end of cycle t0, the cycle of the commit, together with the words still in its divider, so no tracking word leaves the staging pass after cycle t0. The change lands at no start from m + 4 on. A tracking landing at a start up to m + 3 still happens, and the loop learns of it from the count of the windows that start there. The loop therefore keeps every a_t and c* after a cancel, although a_t reads as p_t from the cycle after it. A window with count c* that the loop takes before a clearing window still lands the change, and its records and those of the window before it carry the offsets and retune bits of a landing. The commit's own pass starts with the usual rules and stages every tone with its table word, so the host pass never meets staged registers that a tracking pass is still writing. The commit's landing clears the loop.
 
-With 1,024 tones, N = 1,024 and D = 255 the pass completes after the next window start, so a move lands two windows after the window that decided it. Each measurement is taken against the offset in force in its own window, so the estimate is not disturbed by the delay.
+With 1,024 tones, N = 1,024 and D = 255 the pass completes after the next window start, so a move decided from the window that starts at s lands at s + 3N, the start of the third window after it. Each measurement is taken against the offset in force in its own window, so the estimate is not disturbed by the delay.
 
 Write rules
 ~~~~~~~~~~~
 
 ``TRACK_SCALE``, ``TRACK_GAIN``, ``TRACK_BOUND``, ``TRACK_OUTLIER`` and ``TRACK_STEP``, and RUN to HOLD or back, apply to every window whose drain starts in a cycle after the write completes. A write of eta_t or of the loop enable applies in the same way.
 
-The per-tone region shares the loop's memory with the drain and the tracking pass. It is busy from cycle c_d - 4 to cycle t_r of every drain, and to cycle t_r + T when a tracking pass follows. An access to the region completes within 4 cycles of its access phase when the region is not busy, and within 4 cycles of the end of the busy span otherwise, so it never waits more than 3T/2 + 32 cycles. A read returns the values after every window that the loop has taken before the access completes.
+The per-tone region shares the loop's memory with the drain and the tracking pass. It is busy from cycle c_d - 4 to cycle t_r of every drain, and to cycle t_r + T when the loop asks for a tracking pass in cycle t_r, even if a commit in that cycle abandons the pass. An access to the region completes within 4 cycles of its access phase when the region is not busy, and within 4 cycles of the end of the busy span otherwise, so it never waits more than 3T/2 + 32 cycles. A read returns the values after every window that the loop has taken before the access completes.
 
 Record format 1
 ~~~~~~~~~~~~~~~

@@ -534,7 +534,7 @@ The tracking loop has its own page at 0x200 to 0x27F. Its rules are in the datap
      - 0
      - records whose estimate was limited by the bound
 
-``TRACK_STATUS`` bit 0 takes its new value in the first cycle of the channel sample of the start at which the loop comes on or goes off, as ``EPOCH`` does, so it stays clear while the engine is idle after a write of RUN or HOLD. Bit 1 is set from the cycle after the loop asks for a tracking pass and clears in the cycle after the loop takes the window that lands it, or after a cancel. For this rule the loop takes a drained window in cycle c_d, the first cycle of its drain, and a discarded window in the cycle in which it is handed over. Bit 3 is set while the staging pass of a tracking change runs.
+``TRACK_STATUS`` bit 0 takes its new value in the first cycle of the channel sample of the start at which the loop comes on or goes off, as ``EPOCH`` does, so it stays clear while the engine is idle after a write of RUN or HOLD. Bit 1 is set from the cycle after the loop asks for a tracking pass and clears in the cycle after the loop takes the window that lands it, or after a cancel. A cancel in the cycle of the request leaves it clear. For this rule the loop takes a drained window in cycle c_d, the first cycle of its drain, and a discarded window in the cycle in which it is handed over. Bit 3 is set while the staging pass of a tracking change runs.
 
 The four counters follow the rules of the counters in the register map, except that the outlier, re-acquisition and bound-hit counters can count two records in one cycle, because the loop takes two tones a cycle. A clearing write in a cycle with two events reads 2. ``TRACK_LANDINGS`` counts in the first cycle of the channel sample of each tracking landing.
 

@@ -80,21 +80,25 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 
 ## Measured results
 
-Every figure below was measured on the current design by the make target named beside it. `doc/implementation.rst` names the commit of each implementation figure.
+Every figure below names the make target that measured it. The simulation, coverage, proof and mutant figures were measured on the tracked design as it stands. Of the implementation figures, synthesis and the layout of `tbx_track` were measured on the tracked design, and the other layout, joined-timing, equivalence and gate-level figures on release 1.0 (`doc/implementation.rst` names the commit of each).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Noise floor, 1,024 tones, N = 1,040, 64 windows | every tone within 1.5 dB of the float64 model | 0 tones outside; median excess 0.09 dB, worst 0.56 dB | `make noise-floor` |
-| Output path, 1,024 tones, N = 1,024, 50% ready | no frame lost, last beat within 3,000 cycles of the window end | 21 frames, none lost; worst 1,777 cycles from the demodulators' window end and 2,287 from the generator's (D = 255) | `make product-case-output_latency_1024` |
+| Output path, 1,024 tones, N = 1,024, 50% ready, record format 0 | no frame lost, last beat within 3,000 cycles of the window end | 21 frames, none lost; worst 1,867 cycles from the demodulators' window end and 2,377 from the generator's (D = 255) | `make product-case-output_latency_1024` |
+| Output path, as above, record format 1 (tracking on) | as above | 20 frames of 771 beats, none lost; worst 2,243 cycles from the demodulators' window end and 2,753 from the generator's (D = 255) | `make product-case-track_output_1024` |
 | Glitch monitor, k = 5, 200,000 seeded Gaussian samples | at least 99% of glitches peaking above 8 sigma flagged, at most 0.1% of clean samples flagged | 756 of 756 glitches above 8 sigma flagged (100%); 5 of 174,311 clean samples flagged (0.0029%); every record bit-exact with the model | `make glitch-target` |
+| Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
+| Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | 99.5% of lines, 98.7% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 12 of 12 pass, the longest (the frame builder's stream proof) in 130 s on an idle machine | `make formal` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 88 faults: 70 caught, 16 proved equivalent, 2 waived; `make mutant-proofs` proved the 10 proofs listed when it ran (10 passed, 0 failed, 3,295 s), and `scripts/prove_mutant.py` proved the 6 added after it (M52, M84, M85, M103, M105, M106) one by one on the same RTL | `make mutants`, `make mutant-proofs` |
-| Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 1,024 tones (1,753,080 cells) +85.6 ps, 64 tones (373,703 cells) +35.7 ps | `make synth` |
-| Layout at 64 tones, unit by unit, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 11 units; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC) | `make pnr` |
-| Joined timing of the routed units | no negative setup or hold slack | met: worst setup 252.8 ps (WC), worst hold 1.2 ps (BC, inside `tbx_anly`); across unit borders 252.8 ps setup and 31.0 ps hold | `make pnr-joined` |
-| Equivalence and gate-level run, 64 tones | synthesized and routed netlists equal to the RTL; one case passes on each, every control output known after reset | both netlists equivalent, 18 macros compared at their pins; `loopback_basic` passes on both, 0 of 26,000 DAC words differ, no control output unknown in 26,015 cycles | `make equivalence gate-sim gate-sim-routed` |
+| RTL coverage | 90% of lines and branches, every cover point | CI_COVERAGE | `make coverage` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | CI_FORMAL | `make formal` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | CI_MUTANTS | `make mutants`, `make mutant-proofs` |
+| Synthesis at the slow corner, both builds, tracked design | 450 MHz with no negative slack in the timing report | met: 1,024 tones +35.5 ps, 64 tones +2.9 ps | `make synth` |
+| Layout of `tbx_track` at 64 tones, WC and BC, tracked design | every net routed, no router DRC violation, no negative setup or hold slack | met: 49,983 cells, every net routed, no DRC violation; setup +498.3 ps (WC), hold +4.1 ps (BC) | `make pnr-tbx_track` |
+| Layout of the other 11 units at 64 tones, release 1.0 | as above | met by all 11 units on release 1.0; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC); not rerun on the tracked design | `make pnr` |
+| Joined timing of the routed units, release 1.0 | no negative setup or hold slack | met on release 1.0: worst setup 252.8 ps (WC), worst hold 1.2 ps (BC, inside `tbx_anly`); not rerun on the tracked design | `make pnr-joined` |
+| Equivalence and gate-level run, 64 tones, release 1.0 | synthesized and routed netlists equal to the RTL; one case passes on each, every control output known after reset | met on release 1.0; not rerun on the tracked design | `make equivalence gate-sim gate-sim-routed` |
 
 ## Known issues
 
