@@ -1,0 +1,1 @@
+M113.eqy
