@@ -1140,6 +1140,24 @@ module tb_regs_env
     entry = random_entry();
     write_entry(1, TONES - 1, entry);
     check_entry(1, TONES - 1);
+
+    // Leave the held word alone while the idle bus shows a word 0 write
+    entry = random_entry();
+    write_ok(entry_address(1, 5, 0), {16'(entry.offset), 16'(entry.w)});
+    apb_req = '{
+        psel: 1'b0,
+        penable: 1'b0,
+        pwrite: 1'b1,
+        paddr: entry_address(1, 5, 0),
+        pwdata: ~{16'(entry.offset), 16'(entry.w)},
+        pstrb: 4'hF,
+        pprot: 3'd0
+    };
+    repeat (4) step();
+    apb_req = '0;
+    write_ok(entry_address(1, 5, 1), {27'h7FF_FFFF, entry.enable, 1'b1, 3'(entry.amp)});
+    table_model[1][5] = entry;
+    check_entry(1, 5);
   endtask
 
   // Commit and stage, then land at a start from idle
@@ -2277,6 +2295,28 @@ module tb_regs_env
     $display("tb_regs %s: tracking modes and passes", name);
     start_short_windows("tracking setup", first);
     check_marks("tracking setup");
+
+    // Undo a held RUN with OFF before it lands, since the loop is not yet on
+    apb(1'b1, TRACK_MODE, RUN, 4'hF, rdata, error, done_cycle);
+    check(!error, "RUN while running, to be undone");
+    landing = start_from(first, 1024, done_cycle / 2 + 4);
+    apb(1'b1, TRACK_MODE, 0, 4'hF, rdata, error, done_cycle);
+    check(!error, "OFF over a held RUN");
+    read(STATUS, rdata);
+    check(rdata[9] && !rdata[3], "OFF over a held RUN changes the held setting");
+    check(!time_req.track_on_next, "loop setting undone while held");
+    read_expect(TRACK_STATUS, 0);
+    void'(expect_boundaries(first, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 0, 1, 1024);
+    wait_index(landing + 1);
+    check_marks("undone RUN landing");
+    check_value("settings landing of the undone RUN", settled_at.size(), 1);
+    settled_at.delete();
+    check(!tag_seen.track && !tag_seen.land && !tag_seen.clear, "loop off after the undone RUN");
+    read_expect(TRACK_STATUS, 0);
+    read(STATUS, rdata);
+    check(!rdata[9] && !rdata[3], "undone RUN landed");
+    first = landing;
 
     // Turn the loop on while running: a held setting with a new epoch
     apb(1'b1, TRACK_MODE, 32'hFFFF_FFF1, 4'hF, rdata, error, done_cycle);
