@@ -223,7 +223,9 @@ def build_scenario(tones, rng, saturation_len, short_len):
     start_window(e + 1, True)
     line.mark(e + 1, CLIP)
 
-    # Boundary, then a long window of large inputs that saturates
+    # Boundary, then a long window of large inputs that saturates the odd tones alone
+    # The even tones' signs flip at every index, so every pair holds one saturated tone and the
+    # window's saturation must come from either half of a pair.
     e = e + 1 + n
     boundary(e)
     e = e + n
@@ -338,6 +340,11 @@ def discard_timing(line, a, n, start_window, boundary, stop):
     line.extend(200, "zero")
 
 
+def even_tone_signs(tones):
+    """Both sign bits of every even tone."""
+    return sum(3 << (4 * k) for k in range(tones // 2))
+
+
 def payloads(line, rng):
     """Draw the data of every index; equal neighbours are merged later."""
     large = {}
@@ -349,7 +356,13 @@ def payloads(line, rng):
         elif kind in ("large", "crossing"):
             if kind not in large:
                 large[kind] = large_payload(rng, line.tones)
-            out.append(large[kind])
+            if kind == "large" and len(out) % 2:
+                if "flipped" not in large:
+                    chan, signs = large[kind]
+                    large["flipped"] = (chan, signs ^ even_tone_signs(line.tones))
+                out.append(large["flipped"])
+            else:
+                out.append(large[kind])
         else:
             out.append(random_payload(rng, line.tones))
     return out
@@ -374,8 +387,7 @@ def demodulate(line, data):
     seq = 0
     completed = []
     aborts = 0
-    cached_signs = None
-    cached_factors = None
+    factors = {}
 
     discards = []
     loads = set(line.loads)
@@ -427,12 +439,13 @@ def demodulate(line, data):
             continue
 
         chan, signs = data[index]
-        if signs != cached_signs:
+        if signs not in factors:
+            if len(factors) > 4:
+                factors.clear()
             sc = np.array([(signs >> int(s)) & 1 for s in shifts], dtype=np.int64)
             ss = np.array([(signs >> int(s + 1)) & 1 for s in shifts], dtype=np.int64)
-            cached_factors = (1 - 2 * sc, 1 - 2 * ss)
-            cached_signs = signs
-        f_c, f_s = cached_factors
+            factors[signs] = (1 - 2 * sc, 1 - 2 * ss)
+        f_c, f_s = factors[signs]
         re = np.array([c[0] for c in chan], dtype=np.int64)[channel]
         im = np.array([c[1] for c in chan], dtype=np.int64)[channel]
         sum_i = acc_i + f_c * re + f_s * im
