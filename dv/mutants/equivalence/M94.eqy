@@ -13,6 +13,8 @@ logic hold;
 logic landed;
 logic [WINDOW_BITS-1:0] n;
 logic [WINDOW_BITS-1:0] offset;
+logic track;
+logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
 logic [ENTRY_BITS-1:0] rdata;
 } stage_req_t;
 typedef struct packed {
@@ -21,6 +23,8 @@ logic [$clog2(CFG_SMALL.tones)-1:0] addr;
 logic busy;
 logic ready;
 stage_wr_t stage_wr;
+logic pass_read;
+logic [TONE_INDEX_BITS-1:0] pass_tone;
 } small_rsp_t;
 typedef struct packed {
 logic read;
@@ -28,6 +32,8 @@ logic [$clog2(CFG_PRODUCT.tones)-1:0] addr;
 logic busy;
 logic ready;
 stage_wr_t stage_wr;
+logic pass_read;
+logic [TONE_INDEX_BITS-1:0] pass_tone;
 } product_rsp_t;
 endpackage
 module stage_builds
@@ -60,6 +66,8 @@ logic hold;
 logic landed;
 logic [WINDOW_BITS-1:0] n;
 logic [WINDOW_BITS-1:0] offset;
+logic track;
+logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
 logic [ENTRY_BITS-1:0] rdata;
 } stage_req_t;
 typedef struct packed {
@@ -68,6 +76,8 @@ logic [$clog2(CFG_SMALL.tones)-1:0] addr;
 logic busy;
 logic ready;
 stage_wr_t stage_wr;
+logic pass_read;
+logic [TONE_INDEX_BITS-1:0] pass_tone;
 } small_rsp_t;
 typedef struct packed {
 logic read;
@@ -75,6 +85,8 @@ logic [$clog2(CFG_PRODUCT.tones)-1:0] addr;
 logic busy;
 logic ready;
 stage_wr_t stage_wr;
+logic pass_read;
+logic [TONE_INDEX_BITS-1:0] pass_tone;
 } product_rsp_t;
 endpackage
 module stage_builds
