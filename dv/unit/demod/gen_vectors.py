@@ -377,7 +377,6 @@ def demodulate(line, data):
     tones = line.tones
     slots = tones // CHANNELS
     channel = np.arange(tones) // slots
-    shifts = 2 * np.arange(tones)
     fifo = collections.deque()
     acc_i = np.zeros(tones, dtype=np.int64)
     acc_q = np.zeros(tones, dtype=np.int64)
@@ -442,9 +441,9 @@ def demodulate(line, data):
         if signs not in factors:
             if len(factors) > 4:
                 factors.clear()
-            sc = np.array([(signs >> int(s)) & 1 for s in shifts], dtype=np.int64)
-            ss = np.array([(signs >> int(s + 1)) & 1 for s in shifts], dtype=np.int64)
-            factors[signs] = (1 - 2 * sc, 1 - 2 * ss)
+            packed = np.frombuffer(signs.to_bytes(tones // 4, "little"), dtype=np.uint8)
+            bits = np.unpackbits(packed, bitorder="little").astype(np.int64)
+            factors[signs] = (1 - 2 * bits[0::2], 1 - 2 * bits[1::2])
         f_c, f_s = factors[signs]
         re = np.array([c[0] for c in chan], dtype=np.int64)[channel]
         im = np.array([c[1] for c in chan], dtype=np.int64)[channel]
