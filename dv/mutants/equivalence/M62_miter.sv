@@ -10,9 +10,12 @@ module tbx_pkt_miter
     input logic  tready
 );
 
-  localparam int unsigned FRAME_BEATS = frame_beats(CFG_BUILD.tones);
+  localparam int unsigned PLAIN_BEATS = frame_beats(CFG_BUILD.tones);
+  localparam int unsigned TRACKED_BEATS = frame_beats_tracked(CFG_BUILD.tones);
+  localparam int unsigned FRAME_BEATS = (TRACKED_BEATS > PLAIN_BEATS) ? TRACKED_BEATS : PLAIN_BEATS;
   localparam int unsigned BANKS = 3;
   localparam int unsigned BANK_ROWS = FRAME_BEATS / BANKS;
+  localparam int unsigned RAM_ROWS = BANK_ROWS - 1;
   localparam int unsigned QUEUE_DEPTH = 3;
 
   logic  frame_ready;
@@ -81,7 +84,8 @@ module tbx_pkt_miter
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     always_comb begin
       rows_equal[bank] = gold.g_bank[bank].u_ram.rdata == gate.g_bank[bank].u_ram.rdata;
-      for (int row = 0; row < BANK_ROWS; row++) begin
+      rows_equal[bank] = rows_equal[bank] && (gold.top_row_q[bank] == gate.top_row_q[bank]);
+      for (int row = 0; row < RAM_ROWS; row++) begin
         rows_equal[bank] = rows_equal[bank] && (gold.g_bank[bank].u_ram.g_flops.mem[row]
             == gate.g_bank[bank].u_ram.g_flops.mem[row]);
       end
@@ -93,6 +97,7 @@ module tbx_pkt_miter
   always_comb begin
     if (!started) begin
       assume (gold.rec_q == gate.rec_q);
+      assume (gold.record_q == gate.record_q);
       assume (gold.partial_q == gate.partial_q);
       assume (gold.wr_data_q == gate.wr_data_q);
       assume (gold.crc_part_q == gate.crc_part_q);
@@ -107,6 +112,7 @@ module tbx_pkt_miter
     end else begin
       assert (gold.take_allowed_q == gate.take_allowed_q || !frame_ready);
       assert (gold.rec_q == gate.rec_q);
+      assert (gold.record_q == gate.record_q);
       assert (gold.rec_valid_q == gate.rec_valid_q);
       assert (gold.rec_first_q == gate.rec_first_q);
       assert (gold.rec_last_q == gate.rec_last_q);
@@ -128,6 +134,9 @@ module tbx_pkt_miter
       assert (gold.wr_slot_q == gate.wr_slot_q);
       assert (gold.rd_slot_q == gate.rd_slot_q);
       assert (gold.stored_q == gate.stored_q);
+      assert (gold.store_tracked_q == gate.store_tracked_q);
+      assert (gold.rd_beat_q == gate.rd_beat_q);
+      assert (gold.rd_top_q == gate.rd_top_q);
       assert (gold.reserved_q == gate.reserved_q);
       assert (gold.rd_inflight_q == gate.rd_inflight_q);
       assert (gold.rd_bank_q == gate.rd_bank_q);
