@@ -35,7 +35,8 @@ gold-nomatch u_pps_regs.req*
 gate-nomatch u_pps_regs.req*
 
 # Prove the read data and the ready of the response in one partition, because the ready carries
-# the completion that gates the data.
+# the completion that gates the data. Every request that carries the completion or the access
+# is left unmatched too, so that no copy of them enters the partition as a free input.
 gold-nomatch u_table.req*
 gate-nomatch u_table.req*
 gold-nomatch u_mon_regs.req*
@@ -44,6 +45,22 @@ gold-nomatch mon_page_req*
 gate-nomatch mon_page_req*
 gold-nomatch table_req*
 gate-nomatch table_req*
+gold-nomatch change_req*
+gate-nomatch change_req*
+gold-nomatch u_change.req*
+gate-nomatch u_change.req*
+gold-nomatch u_change.table_req*
+gate-nomatch u_change.table_req*
+gold-nomatch u_change.u_table.req*
+gate-nomatch u_change.u_table.req*
+gold-nomatch main_req*
+gate-nomatch main_req*
+gold-nomatch u_main.req*
+gate-nomatch u_main.req*
+gold-nomatch track_page_req*
+gate-nomatch track_page_req*
+gold-nomatch u_track_regs.req*
+gate-nomatch u_track_regs.req*
 
 [collect tbx_regs]
 join apb_rsp
