@@ -91,9 +91,9 @@ Every figure below names the make target that measured it. The simulation, cover
 | Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | CI_COVERAGE | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | CI_FORMAL | `make formal` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | CI_MUTANTS | `make mutants`, `make mutant-proofs` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values (107 runs) | `make coverage` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 13 of 13 pass, the longest (the frame builder's stream proof, record format 0) in 191 s and the demodulator's in 168 s, in the CI run |  `make formal` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 169 faults (83 new on the lines of the tracking loop): 144 caught, 23 proved equivalent, 2 waived (M10, M22), 0 survived; the proofs of the new rows were run one by one with `scripts/prove_mutant.py`, and `make mutant-proofs`, which reruns all 23, was not run on the tracked design | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds, tracked design | 450 MHz with no negative slack in the timing report | met: 1,024 tones +35.5 ps, 64 tones +2.9 ps | `make synth` |
 | Layout of `tbx_track` at 64 tones, WC and BC, tracked design | every net routed, no router DRC violation, no negative setup or hold slack | met: 49,983 cells, every net routed, no DRC violation; setup +498.3 ps (WC), hold +4.1 ps (BC) | `make pnr-tbx_track` |
 | Layout of the other 11 units at 64 tones, release 1.0 | as above | met by all 11 units on release 1.0; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC); not rerun on the tracked design | `make pnr` |
@@ -102,6 +102,12 @@ Every figure below names the make target that measured it. The simulation, cover
 
 ## Known issues
 
+- The tracked design has been laid out only for `tbx_track`. The layouts of the other changed units (`tbx_demod`, `tbx_qmon`, `tbx_pkt`, `tbx_regs`, `tbx_time`, `tbx_tone`), the joined timing, the equivalence checks and the gate-level runs have not been rerun since release 1.0, and the gate-level case runs with the loop off.
+- The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file, and the routed `tbx_track` keeps only 4.1 ps of hold margin at BC. Joined timing could take more than that.
+- The tracking-change protocol (one change in flight, no tracking landing after a commit's decision index, the end of the lockout, p_t changing only at a landing) has no formal proof. It rests on the assertions of `tbx_track`, `tbx_time` and the register file, run in simulation, and on the cases. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved. The demodulator proof now takes about 193 s and the frame builder's stream proof about 174 s of their 240 s limit on a lightly loaded machine.
+- The model leaves some register reads near a state change unchecked (`EPOCH`, `SWEEP_STATUS` and `TRACK_STATUS` bit 0 within 4 channel samples of a change, and the counters within 100 cycles of a possible event), and it does not model the wait of a table access to the active bank during a tracking pass, so the case generator refuses such a case. These waits are covered only by the register file's unit testbench.
+- The resonator plant can be calibrated only for symmetric or mildly lopsided notches, and a notch 3 bins wide saturates the error about 0.6 bin from resonance, so the closed-loop cases use notches 6 bins wide. No case runs the loop against a badly calibrated eta.
+- After a tracking landing and before the loop takes the first window from it, `TRACK_OFFSET` still shows the old offsets although the lanes already run on the new ones. This follows the specification, but software that reads in that gap sees the applied offset late.
 - The 1,024-tone build is synthesized and timed but not laid out, so full-size closure rests on the synthesis timing report.
 - Layout runs unit by unit. `make pnr-joined` times the routed units joined under the top level with each unit's own parasitics and clock tree, but with no top-level wires and no top-level clock tree, so the skew between units is not balanced and the nets between units have no wire.
 - The joined timing has little hold margin. The joined run takes about 20 ps off some full-adder arcs inside `tbx_synth`, whose inputs it treats as switching together, where the unit's own timing does not, and the cause is not known. `tbx_synth` is therefore laid out with a 30 ps hold margin (21,482 more cells), and the worst joined hold slack is 1.2 ps (inside `tbx_anly`). A change in any unit can bring back a joined hold miss.
@@ -115,10 +121,10 @@ Every figure below names the make target that measured it. The simulation, cover
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they took 93 s and 130 s in the last CI run.
-- CI takes 1,534 s of its 30 minutes on an idle 8-core machine, and the coverage build of the register testbench alone takes about five and a half minutes, so little room is left for new tests.
+- CI took 2,330 s on this 8-core machine (lint 51 s, test 387 s, elab 12 s, coverage 1,021 s, formal 275 s, mutants 584 s), over its 30-minute target. Nothing was cut from it. The coverage build of the register testbench alone took 660 s and the mutant table has grown from 88 to 169 rows with the tracking loop.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about two and a half hours and is not part of CI.
 - The last mutant draw leaves two files short of three rows: `tbx_top`, which only connects the units, has one line to which an operator of the draw applies, and the one drawable line of `tbx_pkg` gives a fault that does not compile, so it has none.
-- Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M57 replaces the demodulator's descriptor FIFO, accumulators and result buffer by outputs assumed equal while their inputs match. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proofs (M12, M105) at the product configuration only.
+- Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only.
 - Gaps in the unit testbenches, each left to the top-level cases: `unit-demod` and `unit-synth` run only at 1,024 tones, so the demodulator's short windows and the synthesis bank's 64-tone vectors are not run at unit level. `unit-tone`, `unit-anly` and `unit-demod` have no reset in mid-traffic. `unit-anly` never loads the counter and measures flatness on 4 of the 16 channels. `unit-regs` drives no PPS pulse and never accesses the monitor page. `unit-pkt` runs the monitor with all settings zero. `unit-ram` checks the stored words but not which macro shape the wrapper picks.
 - In `tbx_tone` the group match on the staging write looks redundant, because every lane compares the full lane index. A fault that drops it would likely survive.
-- Code repeated where one piece could serve: the counter-load detectors in the assertions of `tbx_adcfe` and `tbx_tone_lane`, the clamp function of `tbx_adcfe` and `tbx_anly`, and the macro simulation models. The change control of the register file (`tbx_change`) also computes the next value of the settings pending flag beside `tbx_settings`, tied to it by an assertion, where an output of `tbx_settings` could serve. The mutant miters of M84 and M85 repeat their common part (about 60 lines), and the M57 miter repeats the port lists of the units it replaces.
+- Code repeated where one piece could serve: the counter-load detectors in the assertions of `tbx_adcfe` and `tbx_tone_lane`, the clamp function of `tbx_adcfe` and `tbx_anly`, and the macro simulation models. The change control of the register file (`tbx_change`) also computes the next value of the settings pending flag beside `tbx_settings`, tied to it by an assertion, where an output of `tbx_settings` could serve. The mutant miters of M84 and M85 repeat their common part (about 60 lines).
