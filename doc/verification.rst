@@ -870,7 +870,9 @@ Mutants
 
 The first draw had 30 rows. Four of them did not compile (three part-selects and one index moved outside their arrays) and left the table, and four further draws added six rows, which made 32. When the timing work rewrote two of their lines (M16 in ``tbx_demod_acc``, M23 in ``tbx_adcfe``), those rows left the table because their lines are gone, and so did M14 when the settle counter of ``tbx_synth`` moved into the time base. ``scripts/follow_mutants.py`` moves the line numbers of the other rows along with edits, and rows whose lines moved into ``tbx_table`` and ``tbx_counters`` follow them there. Three later draws (``--since``) added four rows each on lines that the monitor, PPS and sweep work added, half on control lines, each with a test of its feature (``unit-qmon``, ``cases-monitor``, ``cases-pps``, ``cases-sweep`` and ``cases-settings`` run every top-level case of a feature). Two of them needed another test: M43, a sequencer line that only the sweep counts, runs ``cases-sweep``, and M41, a reset value of the stop count, runs ``case-start_early_status``, which was written for it. These 41 rows hold 22 faults on control lines and 19 on datapath lines.
 
-The last draw gave every RTL file over 150 lines at least three rows, on lines that no earlier draw had reached. It drew each file on its own, with the test of the unit that holds the file, and ``unit-ram`` was written for the RAM wrapper's rows, whose macro shapes a 64-tone case cannot tell apart. Eleven of its faults did not compile. Their lines are listed with their text and the compiler's message in ``dv/mutants/refused.tsv``, which later draws skip and ``scripts/follow_mutants.py`` moves along with edits, dropping a line whose text has changed. A replacement was drawn from the same file. The replacements were drawn as control lines at first, so eight more rows were drawn from datapath lines of the files whose new rows were mostly control. Two files stay short of three rows. ``tbx_top`` only connects the units and has one line to which an operator of the list applies, and the one drawable line of ``tbx_pkg``, in a function, did not compile, so that file has no row. The last draw added 47 rows, 25 on control lines and 22 on datapath lines, and the table holds 88 faults, 47 on control lines and 41 on datapath lines.
+The last draw gave every RTL file over 150 lines at least three rows, on lines that no earlier draw had reached. It drew each file on its own, with the test of the unit that holds the file, and ``unit-ram`` was written for the RAM wrapper's rows, whose macro shapes a 64-tone case cannot tell apart. Eleven of its faults did not compile. Their lines are listed with their text and the compiler's message in ``dv/mutants/refused.tsv``, which later draws skip and ``scripts/follow_mutants.py`` moves along with edits, dropping a line whose text has changed. A replacement was drawn from the same file. The replacements were drawn as control lines at first, so eight more rows were drawn from datapath lines of the files whose new rows were mostly control. Two files stay short of three rows. ``tbx_top`` only connects the units and has one line to which an operator of the list applies, and the one drawable line of ``tbx_pkg``, in a function, did not compile, so that file has no row. That draw added 47 rows, 25 on control lines and 22 on datapath lines, and the table then held 88 faults.
+
+The tracking loop rewrote the drain lines of M36 and M57, so those rows left the table. A draw on the lines that the loop added or changed then gave ``tbx_track``, ``tbx_track_tone``, ``tbx_track_regs``, ``tbx_change``, ``tbx_main_regs`` and every RTL file it changed by more than a few lines up to three rows on control lines and three on datapath lines, with replacements for the faults that did not compile. When the error products of ``tbx_track_tone`` were re-pipelined, the line of M114 was rewritten and that row left the table too. The table now holds 169 faults, 90 on control lines and 79 on datapath lines. The register file's tracking counters made M12, an extra counter select, a caught fault, so its proof was dropped.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -878,23 +880,22 @@ The last draw gave every RTL file over 150 lines at least three rows, on lines t
    * - Outcome
      - Faults
    * - caught by its test
-     - 70
+     - 144
    * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
-     - 16 (M04, M12, M34, M45, M50, M52, M57, M62, M68, M84, M85, M92, M94, M103, M105, M106)
+     - 23 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M113, M115, M116, M119, M175, M176, M163, M164, M156)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
 
-``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, one after another with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. It takes about two and a half hours, most of it in the proofs of M04, M52, M84 and M85, so it runs before a release and not in CI. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, one after another with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. It has not been run as a whole on the tracked design. The proofs of the new rows were run one by one, and the configurations of M62, M94, M105 and M106 were updated for the units that the loop changed. It took about two and a half hours on release 1.0, most of it in the proofs of M04, M52, M84 and M85, so it runs before a release and not in CI. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
 
 The survivors of the last draw change a reset value, drop bits in an assignment narrower than the slice, run a loop one index past an array, read an unused table entry, or change read data that is never passed on, and each is proved as M04 or M45 is. The miters rest on facts that the tools do not check, which matter when you change these units:
 
-* M57 replaces the descriptor FIFO, the accumulators and the result buffer of ``tbx_demod`` with outputs that are assumed equal in both copies while their inputs have matched. This holds because every output of those units comes from a flop.
 * M62 drives ``frame_ready`` from a flop that is low in reset and in the first cycle after it, as the bank states of ``tbx_demod`` make it.
 * M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output. M85 also assumes that a landing follows a staging write of every tone since reset, which the staging pass guarantees.
 * M52 is proved by eqy with the parity stages and the transform's valid pipe unmatched and an induction nine cycles deep, which covers every cycle from the ninth after reset on. The base case of eqy did not show a reset-value difference on a trial fault (the reset value of ``ovr_q``, which the proof left undecided), so the first nine cycles rest on the valid pipe being cleared by reset.
-* The miters are proved at 64 tones, and the register file's proofs (M12, M105) at its default configuration, the product build.
+* The miters are proved at 64 tones, and the register file's proof (M105) at its default configuration, the product build.
 
-Each miter was run on a copy with a real fault and does not pass there: M57 fails its base case with the fault of M56, M62 with a take flag that never grants, M84 and M85 fail their induction step with a run flag held high and an inverted group match. The eqy configurations of M68, M94, M103 and M105 fail on a copy with a real fault in the same line or unit (for M105, a read decode that never answers a read). M106 uses the configuration of M94.
+Each miter of release 1.0 was run on a copy with a real fault and does not pass there: M62 fails with a take flag that never grants, M84 and M85 fail their induction step with a run flag held high and an inverted group match. The eqy configurations of M68, M94, M103 and M105 fail on a copy with a real fault in the same line or unit (for M105, a read decode that never answers a read). M106 uses the configuration of M94.
 
 Continuous integration
 ----------------------
