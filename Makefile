@@ -148,10 +148,12 @@ build-cases-%: build-design
 mutants:
 	$(PYTHON) scripts/run_mutants.py
 
-# Equivalence proofs of every mutant listed in dv/mutants/equivalent.txt, one hour each at most
+# Equivalence proofs of every mutant listed in dv/mutants/equivalent.txt, one hour each at most,
+# PROOF_JOBS at once
+PROOF_JOBS ?= 3
 .PHONY: mutant-proofs
 mutant-proofs:
-	$(PYTHON) scripts/prove_mutant.py --work $(BUILD)/equivalence --timeout 3600
+	$(PYTHON) scripts/prove_mutant.py --work $(BUILD)/equivalence --timeout 3600 --jobs $(PROOF_JOBS)
 
 product-case-%:
 	@mkdir -p $(BUILD)/cases/$*

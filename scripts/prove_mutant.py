@@ -2,6 +2,7 @@
 """Prove surviving mutants equivalent to the design with eqy, or with a SymbiYosys miter."""
 
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import shutil
@@ -108,6 +109,7 @@ def main():
                         help="list of proved mutants, used when no mutant is named")
     parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/equivalence"))
     parser.add_argument("--timeout", type=int, default=3600, help="seconds allowed for each proof")
+    parser.add_argument("--jobs", type=int, default=1, help="proofs run at once")
     parser.add_argument("mutants", nargs="*", help="mutant ids, every one of the list when none is named")
     args = parser.parse_args()
 
@@ -124,17 +126,24 @@ def main():
         print(f"mutant proofs: {len(mutants)} listed in {args.equivalent} ({' '.join(mutants)}), "
               f"{args.timeout} s each", flush=True)
 
-    # Prove one after another
-    passed = failed = 0
-    for mutant in mutants:
+    # Prove up to --jobs at once, each prover in its own process group and work folder
+    if args.jobs < 1:
+        print(f"mutant proofs: --jobs {args.jobs} is not a count of proofs")
+        return 1
+
+    def timed(mutant):
         start = time.monotonic()
         held, verdict = prove(mutant, rows, args.work, args.timeout)
-        seconds = time.monotonic() - start
-        print(f"{mutant} {'PASS' if held else 'FAIL'} ({seconds:.0f} s): {verdict}", flush=True)
-        if held:
-            passed += 1
-        else:
-            failed += 1
+        return mutant, held, verdict, time.monotonic() - start
+
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for mutant, held, verdict, seconds in pool.map(timed, mutants):
+            print(f"{mutant} {'PASS' if held else 'FAIL'} ({seconds:.0f} s): {verdict}", flush=True)
+            if held:
+                passed += 1
+            else:
+                failed += 1
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
