@@ -2,6 +2,7 @@ rtl/tbx_pkg.sv
 rtl/tbx_proto_pkg.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_reset_sync.sv
+rtl/tbx_count_jump.sv
 rtl/tbx_desc_fifo.sv
 rtl/tbx_stage.sv
 rtl/tbx_sweep.sv

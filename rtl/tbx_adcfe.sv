@@ -36,7 +36,6 @@ module tbx_adcfe
   localparam int unsigned PROD_BITS = 2 * SAMPLE_BITS;
   localparam int unsigned IQ_FRAC = 14;
   localparam int unsigned IQ_SUM_BITS = PROD_BITS + 1;
-  localparam int unsigned WIDE_BITS = 32;
   localparam int unsigned PAIRS = SAMPLES_PER_CYCLE / 2;
   localparam int unsigned COEF_BITS = 16;
   localparam int unsigned BYTE_BITS = 8;
@@ -58,26 +57,12 @@ module tbx_adcfe
   localparam logic signed [EST_BITS-1:0] EST_HALF = EST_BITS'(1) <<< (EST_FRAC - 1);
   localparam logic signed [IQ_SUM_BITS-1:0] IQ_HALF = IQ_SUM_BITS'(1) <<< (IQ_FRAC - 1);
   typedef logic signed [SAMPLE_BITS-1:0] sample_t;
-  typedef logic signed [WIDE_BITS-1:0] wide_t;
   typedef logic [EST_BITS-1:0] est_t;
   typedef logic signed [BYTE_BITS:0] byte_t;
   typedef logic signed [PIECE_BITS-1:0] piece_t;
 
-  localparam wide_t SAMPLE_MAX = wide_t'((1 << (SAMPLE_BITS - 1)) - 1);
-  localparam wide_t SAMPLE_MIN = -wide_t'(1 << (SAMPLE_BITS - 1));
-
-  function automatic logic clips(input wide_t value);
+  function automatic logic clips(input wide_sample_t value);
     return (value > SAMPLE_MAX) || (value < SAMPLE_MIN);
-  endfunction
-
-  function automatic sample_t clamp(input wide_t value);
-    if (value > SAMPLE_MAX) begin
-      return sample_t'(SAMPLE_MAX);
-    end
-    if (value < SAMPLE_MIN) begin
-      return sample_t'(SAMPLE_MIN);
-    end
-    return sample_t'(value);
   endfunction
 
   // Take one byte of a word, the upper byte with its sign
@@ -154,7 +139,8 @@ module tbx_adcfe
 
     assign both_re   = PAIR_BITS'(adc_q[lane].re) + PAIR_BITS'(loop_q[lane].re);
     assign both_im   = PAIR_BITS'(adc_q[lane].im) + PAIR_BITS'(loop_q[lane].im);
-    assign both_clip = valid_q[1] && (clips(wide_t'(both_re)) || clips(wide_t'(both_im)));
+    assign both_clip = valid_q[1]
+        && (clips(wide_sample_t'(both_re)) || clips(wide_sample_t'(both_im)));
 
     always_comb begin
       case (cfg_q[1].input_sel)
@@ -163,8 +149,8 @@ module tbx_adcfe
           sel_ovr[lane] = 1'b0;
         end
         INPUT_SUM: begin
-          sel_x[lane].re = clamp(wide_t'(both_re));
-          sel_x[lane].im = clamp(wide_t'(both_im));
+          sel_x[lane].re = clamp(wide_sample_t'(both_re));
+          sel_x[lane].im = clamp(wide_sample_t'(both_im));
           sel_ovr[lane]  = ovr_q[1][lane] || both_clip;
         end
         default: begin
@@ -337,8 +323,10 @@ module tbx_adcfe
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (cfg_q[STAGE_OFFSET].dc_enable) begin
-        x1_q[lane].re <= clamp(wide_t'(wait_q[STAGE_OFFSET][lane].re) - wide_t'(offset_re));
-        x1_q[lane].im <= clamp(wide_t'(wait_q[STAGE_OFFSET][lane].im) - wide_t'(offset_im));
+        x1_q[lane].re <= clamp(wide_sample_t'(wait_q[STAGE_OFFSET][lane].re)
+            - wide_sample_t'(offset_re));
+        x1_q[lane].im <= clamp(wide_sample_t'(wait_q[STAGE_OFFSET][lane].im)
+            - wide_sample_t'(offset_im));
       end else begin
         x1_q[lane] <= wait_q[STAGE_OFFSET][lane];
       end
@@ -383,7 +371,7 @@ module tbx_adcfe
     for (int lane = 0; lane < LANES; lane++) begin
       x2_q[lane].re <= x1_hold_q[STAGE_ROUND][lane].re;
       if (cfg_q[STAGE_ROUND].iq_enable) begin
-        x2_q[lane].im <= clamp(wide_t'((iq_sum_q[lane] + IQ_HALF) >>> IQ_FRAC));
+        x2_q[lane].im <= clamp(wide_sample_t'((iq_sum_q[lane] + IQ_HALF) >>> IQ_FRAC));
       end else begin
         x2_q[lane].im <= x1_hold_q[STAGE_ROUND][lane].im;
       end
@@ -401,27 +389,29 @@ module tbx_adcfe
 
   // Follow counter loads down the pipeline
   // A PPS load may move the channel-sample phase, which breaks the alternation of first and
-  // second words once, so those two checks skip the words around a load.
-  logic [TIME_BITS-1:0] count_before;
-  logic [  STAGE_OUT:0] jump_q;
-  logic                 jump_now;
+  // second words once, so those two checks skip the words around a load. They also skip the
+  // load cycle itself, because simulators differ in whether disable iff sees the values before
+  // or after the clock edge.
+  logic [STAGE_OUT+1:0] jump_seen;
   logic [STAGE_OFFSET:0] load_seen_q;
+
+  tbx_count_jump #(
+      .DEPTH      (STAGE_OUT + 1),
+      .COUNT_RESET('0)
+  ) u_count_jump (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .count(tick.count),
+      .seen (jump_seen)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_before <= '0;
-      jump_q       <= '0;
-      load_seen_q  <= '0;
+      load_seen_q <= '0;
     end else begin
-      count_before <= tick.count;
-      jump_q <= {jump_q[STAGE_OUT-1:0], jump_now};
       load_seen_q <= {load_seen_q[STAGE_OFFSET-1:0], tick.load};
     end
   end
-
-  // Also skip on the load cycle itself, because simulators differ in whether disable iff sees
-  // the values before or after the clock edge.
-  assign jump_now = tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE);
 
   // Check the split shift against the plain difference
   localparam int unsigned DIFF_BITS = EST_BITS + 1;
@@ -476,12 +466,12 @@ module tbx_adcfe
   else $error("tbx_adcfe: unknown control output or estimate");
 
   a_first_alternates :
-  assert property (@(posedge clk) disable iff (checks_off || jump_now || jump_q != '0)
+  assert property (@(posedge clk) disable iff (checks_off || jump_seen != '0)
       valid_q[STAGE_OUT] && out.first |=> !out.first)
   else $error("tbx_adcfe: first word twice in a row");
 
   a_second_follows :
-  assert property (@(posedge clk) disable iff (checks_off || jump_now || jump_q != '0)
+  assert property (@(posedge clk) disable iff (checks_off || jump_seen != '0)
       valid_q[STAGE_OUT] && !out.first |=> out.first)
   else $error("tbx_adcfe: second word twice in a row");
 

@@ -31,7 +31,6 @@ module tbx_anly
   localparam int unsigned FFT_OUT_BITS = BRANCH_BITS + FFT_GROWTH;
   localparam int unsigned ROUND_BITS = FFT_OUT_BITS + 1;
   localparam int unsigned OUT_FRAC = 2;
-  localparam int unsigned WIDE_BITS = 32;
   localparam int unsigned FFT_LATENCY = 7;
   localparam int unsigned WINDOW_GROUPS = PROTO_TAPS / DECIMATION;
   localparam int unsigned STRETCH_BITS = $clog2(WINDOW_GROUPS);
@@ -53,7 +52,6 @@ module tbx_anly
   localparam int unsigned LATE_FIRST[SLOTS] = '{0, 5, 6, 7, 8, 9, 10, 11};
   localparam int unsigned LATE_SECOND[SLOTS] = '{1, 2, 3, 4, 12, 13, 14, 15};
 
-  typedef logic signed [SAMPLE_BITS-1:0] sample_t;
   typedef logic signed [PROTO_BITS-1:0] coef_t;
   typedef logic signed [PROD_BITS-1:0] prod_t;
   typedef logic signed [BRANCH_BITS-1:0] branch_t;
@@ -67,10 +65,6 @@ module tbx_anly
   } part_t;
 
   typedef logic signed [FFT_OUT_BITS-1:0] bin_t;
-  typedef logic signed [WIDE_BITS-1:0] wide_t;
-
-  localparam wide_t SAMPLE_MAX = wide_t'((1 << (SAMPLE_BITS - 1)) - 1);
-  localparam wide_t SAMPLE_MIN = -wide_t'(1 << (SAMPLE_BITS - 1));
 
   // Sample positions count from lane 0 of the word now on the input. The
   // older taps of output M are multiplied two channel samples early, those of
@@ -114,16 +108,6 @@ module tbx_anly
       2'd1: return high_plus_1;
       default: return high_plus_2;
     endcase
-  endfunction
-
-  function automatic sample_t clamp(input wide_t value);
-    if (value > SAMPLE_MAX) begin
-      return sample_t'(SAMPLE_MAX);
-    end
-    if (value < SAMPLE_MIN) begin
-      return sample_t'(SAMPLE_MIN);
-    end
-    return sample_t'(value);
   endfunction
 
   localparam int unsigned HIST_WORDS = word_of(early_offset(SLOTS - 1, TAPS - 1, 1'b1));
@@ -394,8 +378,8 @@ module tbx_anly
 
     always_ff @(posedge clk) begin
       if (fft_out_valid) begin
-        chan_q[chan].re <= clamp(wide_t'(rounded_re));
-        chan_q[chan].im <= clamp(wide_t'(rounded_im));
+        chan_q[chan].re <= clamp(wide_sample_t'(rounded_re));
+        chan_q[chan].im <= clamp(wide_sample_t'(rounded_im));
       end
     end
   end

@@ -125,6 +125,23 @@ package tbx_pkg;
   typedef cplx_t [SAMPLES_PER_CYCLE-1:0] conv_word_t;
   typedef cplx_t [CHANNELS-1:0] chan_word_t;
 
+  // Saturate to a sample
+  localparam int unsigned WIDE_SAMPLE_BITS = 32;
+  typedef logic signed [WIDE_SAMPLE_BITS-1:0] wide_sample_t;
+
+  localparam wide_sample_t SAMPLE_MAX = wide_sample_t'((1 << (SAMPLE_BITS - 1)) - 1);
+  localparam wide_sample_t SAMPLE_MIN = -wide_sample_t'(1 << (SAMPLE_BITS - 1));
+
+  function automatic logic signed [SAMPLE_BITS-1:0] clamp(input wide_sample_t value);
+    if (value > SAMPLE_MAX) begin
+      return SAMPLE_BITS'(SAMPLE_MAX);
+    end
+    if (value < SAMPLE_MIN) begin
+      return SAMPLE_BITS'(SAMPLE_MIN);
+    end
+    return SAMPLE_BITS'(value);
+  endfunction
+
   typedef struct packed {
     logic signed [LANE_VALUE_BITS-1:0] im;
     logic signed [LANE_VALUE_BITS-1:0] re;

@@ -187,30 +187,25 @@ module tbx_tone_lane
 
 `ifndef SYNTHESIS
   // Follow counter loads to the lane
-  // A load that shortens a channel sample gives two first cycles in a row, and first_q shows them
-  // FIRST_DELAY cycles later. Bit k of load_q turns off the check that starts k cycles after the
-  // load, because disable iff sees the values that follow the clock edge.
+  // A load that shortens a channel sample gives two first cycles in a row, and first_q shows
+  // them FIRST_DELAY cycles later. Bit k + 1 of load_seen turns off the check that starts k
+  // cycles after the load, because disable iff sees the values that follow the clock edge.
   localparam int unsigned FIRST_DELAY = 3;
 
-  logic [  TIME_BITS-1:0] count_before;
-  logic [FIRST_DELAY-1:0] load_q;
-  logic [  FIRST_DELAY:0] load_seen;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_before <= '0 - TIME_BITS'(SAMPLES_PER_CYCLE);
-      load_q       <= '0;
-    end else begin
-      count_before <= tick.count;
-      load_q <= {
-        load_q[FIRST_DELAY-2:0], tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)
-      };
-    end
-  end
-
   // Also skip on the neighbouring bit, because simulators differ in whether disable iff sees
-  // the values before or after the clock edge.
-  assign load_seen = {load_q, tick.count != count_before + TIME_BITS'(SAMPLES_PER_CYCLE)};
+  // the values before or after the clock edge. The count starts one step before zero, so that
+  // a count of zero after reset is not taken for a load.
+  logic [FIRST_DELAY:0] load_seen;
+
+  tbx_count_jump #(
+      .DEPTH      (FIRST_DELAY),
+      .COUNT_RESET('0 - TIME_BITS'(SAMPLES_PER_CYCLE))
+  ) u_count_jump (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .count(tick.count),
+      .seen (load_seen)
+  );
 
   // verilator lint_off SYNCASYNCNET
   // The assertions sample the asynchronous reset on purpose to stay quiet during reset.

@@ -1,4 +1,5 @@
 rtl/tbx_pkg.sv
+rtl/tbx_count_jump.sv
 rtl/tbx_proto_pkg.sv
 rtl/tbx_fft16.sv
 rtl/tbx_split_tree.sv
