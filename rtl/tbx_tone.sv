@@ -27,7 +27,6 @@ module tbx_tone
 
   localparam int unsigned TONES = CFG.tones;
   localparam int unsigned LANES = TONES / 2;
-  localparam int unsigned LANE_BITS = $clog2(LANES);
   localparam int unsigned GROUP_LANES = LANES / CHANNELS;
   localparam int unsigned LANE_CYCLES = 2 * LAT_TONE;
   // Stage k of the control pipeline holds the control of k + 1 cycles ago.
@@ -99,6 +98,7 @@ module tbx_tone
   end
 
   // Fan out to the lanes, one group per channel
+  // Every group passes every staging write on, because each lane compares the whole lane index.
   for (genvar group = 0; group < CHANNELS; group++) begin : g_group
     logic                        first_q;
     logic                        start_q;
@@ -124,7 +124,7 @@ module tbx_tone
         land_q <= ctl_pipe[0].land;
         land_late_q <= ctl_pipe[LAND_LATE_TAP].land;
         run_q <= ctl_pipe[RUN_TAP].run;
-        stage_valid <= stage_valid_q && (stage_q.tone[LANE_BITS-:CHANNEL_BITS] == CHANNEL_BITS'(group));
+        stage_valid <= stage_valid_q;
       end
     end
 

@@ -12,7 +12,11 @@ module tb_tone;
   localparam longint unsigned PROGRESS_CYCLES = 20000;
   localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
 
+  localparam int unsigned STAGE_WORD_BITS = $bits(stage_wr_t) - 1 - TONE_INDEX_BITS;
+  localparam int unsigned STAGE_SETTLE_CYCLES = 4;
+
   typedef lane_value_t [LANES-1:0] lanes_t;
+  typedef logic [STAGE_WORD_BITS-1:0] stage_word_t;
 
   typedef struct packed {
     ref_sign_t [TONES-1:0] sign;
@@ -33,6 +37,7 @@ module tb_tone;
   lane_value_t                                      iq;
 
   logic            [     LANES-1:0][PHASE_BITS-1:0] angles;
+  stage_word_t                                      staged_words[TONES];
 
   logic                                             stage_go;
   logic                                             stage_done;
@@ -98,6 +103,8 @@ module tb_tone;
     localparam int unsigned GROUP = lane / (LANES / CHANNELS);
     localparam int unsigned SLOT = lane % (LANES / CHANNELS);
     assign angles[lane] = dut.g_group[GROUP].g_lane[SLOT].u_lane.theta_q;
+    assign staged_words[2*lane] = dut.g_group[GROUP].g_lane[SLOT].u_lane.staged[0];
+    assign staged_words[2*lane+1] = dut.g_group[GROUP].g_lane[SLOT].u_lane.staged[1];
   end
 
   // Toggle the clock and watch the cycle count
@@ -248,6 +255,69 @@ module tb_tone;
     $display("tb_tone: played %0d cycles", cycle);
   endtask
 
+  // Step the time base by one cycle with idle control
+  task automatic idle_cycle(inout longint unsigned cycle);
+    tick.count    = TIME_BITS'(4 * cycle);
+    tick.cs_first = !cycle[0];
+    tick.parity   = cycle[1];
+    cycle++;
+    @(negedge clk);
+  endtask
+
+  // Compare the staged word of every tone with the words written so far
+  task automatic compare_staged(stage_word_t expected[TONES], string when);
+    for (int tone = 0; tone < TONES; tone++) begin
+      if (staged_words[tone] !== expected[tone]) begin
+        fail($sformatf("%s: tone %0d staged %h, expected %h", when, tone, staged_words[tone],
+                       expected[tone]));
+      end
+    end
+  endtask
+
+  // Write every tone once, alone and then back to back, and check that no other tone changes
+  task automatic check_stage_isolation();
+    stage_word_t expected[TONES];
+    int unsigned order[TONES];
+    longint unsigned cycle;
+    stage_word_t word;
+
+    $display("tb_tone: staging isolation over %0d tones", TONES);
+    reset_dut();
+    cycle = 0;
+    for (int tone = 0; tone < TONES; tone++) begin
+      expected[tone] = '0;
+      order[tone]    = tone;
+    end
+    order.shuffle();
+    compare_staged(expected, "after reset");
+
+    // Write single tones in shuffled order
+    foreach (order[index]) begin
+      word = stage_word_t'({$urandom, $urandom});
+      if (word == expected[order[index]]) word = ~word;
+      stage_wr = stage_wr_t'({1'b1, TONE_INDEX_BITS'(order[index]), word});
+      expected[order[index]] = word;
+      idle_cycle(cycle);
+      stage_wr = '0;
+      repeat (STAGE_SETTLE_CYCLES) idle_cycle(cycle);
+      compare_staged(expected, $sformatf("single write of tone %0d", order[index]));
+    end
+
+    // Write every tone on consecutive cycles
+    order.shuffle();
+    foreach (order[index]) begin
+      word = stage_word_t'({$urandom, $urandom});
+      if (word == expected[order[index]]) word = ~word;
+      stage_wr = stage_wr_t'({1'b1, TONE_INDEX_BITS'(order[index]), word});
+      expected[order[index]] = word;
+      idle_cycle(cycle);
+    end
+    stage_wr = '0;
+    repeat (STAGE_SETTLE_CYCLES) idle_cycle(cycle);
+    compare_staged(expected, "burst of writes");
+    $display("tb_tone: staging isolation done, %0d mismatches", errors);
+  endtask
+
   initial begin
     errors = 0;
     stage_go = 1'b0;
@@ -256,6 +326,7 @@ module tb_tone;
     reset_dut();
     check_cordic();
     play_cycles();
+    check_stage_isolation();
     stage_go = 1'b1;
     wait (stage_done);
     errors += stage_errors;
