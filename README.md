@@ -123,8 +123,7 @@ Every figure below names the make target that measured it. The simulation, cover
 - Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they took 93 s and 130 s in the last CI run.
 - CI took 2,330 s on this 8-core machine (lint 51 s, test 387 s, elab 12 s, coverage 1,021 s, formal 275 s, mutants 584 s), over its 30-minute target. Nothing was cut from it. The coverage build of the register testbench alone took 660 s and the mutant table has grown from 88 to 169 rows with the tracking loop.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about two and a half hours and is not part of CI.
-- The last mutant draw leaves two files short of three rows: `tbx_top`, which only connects the units, has one line to which an operator of the draw applies, and the one drawable line of `tbx_pkg` gives a fault that does not compile, so it has none.
+- The last mutant draw leaves two files short of three rows: `tbx_top`, which only connects the units, has one line to which an operator of the draw applies, and `tbx_pkg` holds only M04, which followed the sample clamp there, because its other drawable line gives a fault that does not compile.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only.
 - Gaps in the unit testbenches, each left to the top-level cases: `unit-demod` and `unit-synth` run only at 1,024 tones, so the demodulator's short windows and the synthesis bank's 64-tone vectors are not run at unit level. `unit-tone`, `unit-anly` and `unit-demod` have no reset in mid-traffic. `unit-anly` never loads the counter and measures flatness on 4 of the 16 channels. `unit-regs` drives no PPS pulse and never accesses the monitor page. `unit-pkt` runs the monitor with all settings zero. `unit-ram` checks the stored words but not which macro shape the wrapper picks.
-- In `tbx_tone` the group match on the staging write looks redundant, because every lane compares the full lane index. A fault that drops it would likely survive.
-- Code repeated where one piece could serve: the counter-load detectors in the assertions of `tbx_adcfe` and `tbx_tone_lane`, the clamp function of `tbx_adcfe` and `tbx_anly`, and the macro simulation models. The change control of the register file (`tbx_change`) also computes the next value of the settings pending flag beside `tbx_settings`, tied to it by an assertion, where an output of `tbx_settings` could serve. The mutant miters of M84 and M85 repeat their common part (about 60 lines). The tracking page `tbx_track_regs` repeats the offset decode, read select and counter read of the main and PPS pages in its own names, and the tracking unit testbenches repeat the vector-reading and watchdog parts of the other unit testbenches.
+- Code repeated where one piece could serve: the macro simulation models. The change control of the register file (`tbx_change`) also computes the next value of the settings pending flag beside `tbx_settings`, tied to it by an assertion, where an output of `tbx_settings` could serve. The mutant miters of M84 and M85 repeat their common part (about 60 lines). The tracking page `tbx_track_regs` repeats the offset decode, read select and counter read of the main and PPS pages in its own names, and the tracking unit testbenches repeat the vector-reading and watchdog parts of the other unit testbenches.
