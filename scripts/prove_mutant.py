@@ -77,6 +77,9 @@ def prove(mutant, rows, work_root, timeout):
     if not apply(work / "gate", row):
         return False, f"line gone, {row['file']}:{row['line']} no longer holds the mutated text"
     shutil.copy2(config, work / config.name)
+    for extra in sorted(CONFIGS.glob(f"{mutant}_*.sv")):
+        if extra.name != f"{mutant}_miter.sv":
+            shutil.copy2(extra, work / extra.name)
     if miter:
         # Rename the mutated module so that both copies can sit in one design
         mutated = work / "gate" / row["file"]
