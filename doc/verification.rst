@@ -874,6 +874,8 @@ The last draw gave every RTL file over 150 lines at least three rows, on lines t
 
 The tracking loop rewrote the drain lines of M36 and M57, so those rows left the table. A draw on the lines that the loop added or changed then gave ``tbx_track``, ``tbx_track_tone``, ``tbx_track_regs``, ``tbx_change``, ``tbx_main_regs`` and every RTL file it changed by more than a few lines up to three rows on control lines and three on datapath lines, with replacements for the faults that did not compile. When the error products of ``tbx_track_tone`` were re-pipelined, the line of M114 was rewritten and that row left the table too. The table now holds 169 faults, 90 on control lines and 79 on datapath lines. The register file's tracking counters made M12, an extra counter select, a caught fault, so its proof was dropped.
 
+A file changed since release 1.0 counts as drawn when at least three rows stand on its lines added or changed since then (``--since`` of the drawer), with both kinds among them whenever the drawer's keyword rule finds both control and datapath lines among those drawable lines. Rows on older lines of the file are kept but do not count toward the three.
+
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
 
