@@ -872,9 +872,107 @@ The first draw had 30 rows. Four of them did not compile (three part-selects and
 
 The last draw gave every RTL file over 150 lines at least three rows, on lines that no earlier draw had reached. It drew each file on its own, with the test of the unit that holds the file, and ``unit-ram`` was written for the RAM wrapper's rows, whose macro shapes a 64-tone case cannot tell apart. Eleven of its faults did not compile. Their lines are listed with their text and the compiler's message in ``dv/mutants/refused.tsv``, which later draws skip and ``scripts/follow_mutants.py`` moves along with edits, dropping a line whose text has changed. A replacement was drawn from the same file. The replacements were drawn as control lines at first, so eight more rows were drawn from datapath lines of the files whose new rows were mostly control. Two files stay short of three rows. ``tbx_top`` only connects the units and has one line to which an operator of the list applies, and the one drawable line of ``tbx_pkg``, in a function, did not compile, so that file has no row. That draw added 47 rows, 25 on control lines and 22 on datapath lines, and the table then held 88 faults.
 
-The tracking loop rewrote the drain lines of M36 and M57, so those rows left the table. A draw on the lines that the loop added or changed then gave ``tbx_track``, ``tbx_track_tone``, ``tbx_track_regs``, ``tbx_change``, ``tbx_main_regs`` and every RTL file it changed by more than a few lines up to three rows on control lines and three on datapath lines, with replacements for the faults that did not compile. When the error products of ``tbx_track_tone`` were re-pipelined, the line of M114 was rewritten and that row left the table too. The table now holds 169 faults, 90 on control lines and 79 on datapath lines. The register file's tracking counters made M12, an extra counter select, a caught fault, so its proof was dropped.
+The tracking loop rewrote the drain lines of M36 and M57, so those rows left the table. A draw on the lines that the loop added or changed then gave ``tbx_track``, ``tbx_track_tone``, ``tbx_track_regs``, ``tbx_change``, ``tbx_main_regs`` and every RTL file it changed by more than a few lines up to three rows on control lines and three on datapath lines, with replacements for the faults that did not compile. When the error products of ``tbx_track_tone`` were re-pipelined, the line of M114 was rewritten and that row left the table too. The table then held 169 faults, 90 on control lines and 79 on datapath lines. The register file's tracking counters made M12, an extra counter select, a caught fault, so its proof was dropped.
 
 A file changed since release 1.0 counts as drawn when at least three rows stand on its lines added or changed since then (``--since`` of the drawer), with both kinds among them whenever the drawer's keyword rule finds both control and datapath lines among those drawable lines. Rows on older lines of the file are kept but do not count toward the three.
+
+By that count five files were short. ``tbx_pkg``, ``tbx_top``, ``tbx_table`` and ``tbx_desc_fifo`` had no row on a changed line, and ``tbx_tone`` had one. Their changed lines are constants, port connections and plain copies, which no operator of the fixed list reaches. The drawer therefore has a second list (``--operators second``), which takes only the lines that the first list misses. It raises a ``localparam`` constant by one, connects an instance input to the net of the same declared type nearest in the declarations (or to zero when the type has no other net), or inverts a plain operand with ``~``. The rows were drawn file by file with seed ``tabuaeran``:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --operators second --since fa34b25 --seed tabuaeran --count 3 pkg=case-track_step_converge:rtl/tbx_pkg.sv
+   python3 scripts/draw_mutants.py --operators second --since fa34b25 --seed tabuaeran --count 3 top=case-track_step_converge:rtl/tbx_top.sv
+   python3 scripts/draw_mutants.py --operators second --since fa34b25 --seed tabuaeran --count 3 regs=unit-regs:rtl/tbx_table.sv
+   python3 scripts/draw_mutants.py --operators second --since fa34b25 --seed tabuaeran --count 1 demod=unit-demod:rtl/tbx_desc_fifo.sv
+   python3 scripts/draw_mutants.py --operators second --since fa34b25 --seed tabuaeran --count 2 tone=unit-tone:rtl/tbx_tone.sv
+
+Here ``fa34b25`` is the commit of release 1.0. The draw added M199 to M210, and every one of them compiled. The package and top-level rows run ``case-track_step_converge``, which compares the DAC words and frames of a closed loop with the model, because a package constant also reaches the expectations of a unit testbench. The keyword rule classes all twelve lines as datapath, and the second list found no control line in these files, although some of the connections and copies carry strobes (``drain_soon``, the staging pass's tracking flag). ``tbx_desc_fifo`` stays one row short, because its change adds a single drawable line. ``tbx_counters`` has only control lines by the keyword rule, since its counter sums match the word ``count``. The table now holds 181 faults, 90 on control lines and 91 on datapath lines.
+
+.. list-table:: Rows of the files changed since release 1.0
+   :header-rows: 1
+
+   * - File
+     - Control rows on changed lines
+     - Datapath rows on changed lines
+     - All rows
+   * - ``tbx_change``
+     - 5
+     - 3
+     - 8
+   * - ``tbx_counters``
+     - 3
+     - 0
+     - 4
+   * - ``tbx_demod``
+     - 3
+     - 3
+     - 9
+   * - ``tbx_desc_fifo``
+     - 0
+     - 1
+     - 2
+   * - ``tbx_main_regs``
+     - 6
+     - 6
+     - 12
+   * - ``tbx_pkg``
+     - 0
+     - 3
+     - 3
+   * - ``tbx_pkt``
+     - 3
+     - 3
+     - 9
+   * - ``tbx_qmon``
+     - 3
+     - 3
+     - 9
+   * - ``tbx_regs``
+     - 4
+     - 4
+     - 11
+   * - ``tbx_result_buf``
+     - 3
+     - 3
+     - 9
+   * - ``tbx_settings``
+     - 2
+     - 3
+     - 9
+   * - ``tbx_stage``
+     - 3
+     - 3
+     - 10
+   * - ``tbx_table``
+     - 0
+     - 3
+     - 6
+   * - ``tbx_time``
+     - 4
+     - 3
+     - 14
+   * - ``tbx_tone``
+     - 1
+     - 2
+     - 6
+   * - ``tbx_top``
+     - 0
+     - 3
+     - 4
+   * - ``tbx_track``
+     - 3
+     - 3
+     - 6
+   * - ``tbx_track_regs``
+     - 3
+     - 3
+     - 6
+   * - ``tbx_track_tone``
+     - 2
+     - 3
+     - 5
+
+Eleven of the twelve new faults are caught. M201 widens the loop's estimate by one bit and survives its case, because the estimate is clamped to 256 times the bound, which needs 19 bits. It is proved equivalent to the design as described below. The twelve rows were run with ``scripts/run_mutants.py --only``, and the counts of the older rows below are those of their last full run.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -882,11 +980,13 @@ A file changed since release 1.0 counts as drawn when at least three rows stand 
    * - Outcome
      - Faults
    * - caught by its test
-     - 144
+     - 155
    * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
-     - 23 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M113, M115, M116, M119, M175, M176, M163, M164, M156)
+     - 24 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M113, M115, M116, M119, M175, M176, M163, M164, M156, M201)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
+   * - survived
+     - 0
 
 ``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, one after another with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. It has not been run as a whole on the tracked design. The proofs of the new rows were run one by one, and the configurations of M62, M94, M105 and M106 were updated for the units that the loop changed. It took about two and a half hours on release 1.0, most of it in the proofs of M04, M52, M84 and M85, so it runs before a release and not in CI. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
 
@@ -896,8 +996,9 @@ The survivors of the last draw change a reset value, drop bits in an assignment 
 * M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output. M85 also assumes that a landing follows a staging write of every tone since reset, which the staging pass guarantees.
 * M52 is proved by eqy with the parity stages and the transform's valid pipe unmatched and an induction nine cycles deep, which covers every cycle from the ninth after reset on. The base case of eqy did not show a reset-value difference on a trial fault (the reset value of ``ovr_q``, which the proof left undecided), so the first nine cycles rest on the valid pipe being cleared by reset.
 * The miters are proved at 64 tones, and the register file's proof (M105) at its default configuration, the product build.
+* M201 is proved on the tone estimator alone, in a wrapper with 20-bit estimate ports. That ``tbx_track`` stores the estimate in its state word, reads it back only with the word's valid bit and gives it to the host sign-extended rests on reading the code, and so does the state word taking the same memory shape at both widths in both builds.
 
-Each miter of release 1.0 was run on a copy with a real fault and does not pass there: M62 fails with a take flag that never grants, M84 and M85 fail their induction step with a run flag held high and an inverted group match. The eqy configurations of M68, M94, M103 and M105 fail on a copy with a real fault in the same line or unit (for M105, a read decode that never answers a read). M106 uses the configuration of M94.
+Each miter of release 1.0 was run on a copy with a real fault and does not pass there: M62 fails with a take flag that never grants, M84 and M85 fail their induction step with a run flag held high and an inverted group match. The eqy configurations of M68, M94, M103 and M105 fail on a copy with a real fault in the same line or unit (for M105, a read decode that never answers a read). M106 uses the configuration of M94. The configuration of M201 fails on a copy that also clamps a low target to the positive bound.
 
 Continuous integration
 ----------------------
