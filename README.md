@@ -121,7 +121,7 @@ Every figure below names the make target that measured it. The simulation, cover
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they took 93 s and 130 s in the last CI run.
-- CI took 2,330 s on this 8-core machine (lint 51 s, test 387 s, elab 12 s, coverage 1,021 s, formal 275 s, mutants 584 s), over its 30-minute target. Nothing was cut from it. The coverage build of the register testbench alone took 660 s and the mutant table has grown from 88 to 181 rows with the tracking loop.
+- CI took 2,330 s on this 8-core machine (lint 51 s, test 387 s, elab 12 s, coverage 1,021 s, formal 275 s, mutants 584 s), over its 30-minute target. Nothing was cut from it. The coverage build of the register testbench alone took 660 s and the mutant table has grown from 88 to 169 rows with the tracking loop. The 12 rows drawn after that run took about 860 s of run time between them (six of them run a 64-tone case), which adds about 215 s to `mutants` at four at a time.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about two and a half hours and is not part of CI.
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only. M201 is proved on the tone estimator alone, and that `tbx_track` stores and returns its estimate unchanged rests on reading the code.
