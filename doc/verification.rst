@@ -886,7 +886,7 @@ By that count five files were short. ``tbx_pkg``, ``tbx_top``, ``tbx_table`` and
    python3 scripts/draw_mutants.py --operators second --since fa34b25 --seed tabuaeran --count 1 demod=unit-demod:rtl/tbx_desc_fifo.sv
    python3 scripts/draw_mutants.py --operators second --since fa34b25 --seed tabuaeran --count 2 tone=unit-tone:rtl/tbx_tone.sv
 
-Here ``fa34b25`` is the commit of release 1.0. The draw added M199 to M210, and every one of them compiled. The package and top-level rows run ``case-track_step_converge``, which compares the DAC words and frames of a closed loop with the model, because a package constant also reaches the expectations of a unit testbench. The keyword rule classes all twelve lines as datapath, and the second list found no control line in these files, although some of the connections and copies carry strobes (``drain_soon``, the staging pass's tracking flag). ``tbx_desc_fifo`` stays one row short, because its change adds a single drawable line. ``tbx_counters`` has only control lines by the keyword rule, since its counter sums match the word ``count``. The table now holds 181 faults, 90 on control lines and 91 on datapath lines.
+Here ``fa34b25`` is the commit of release 1.0. The draw added M199 to M210, and every one of them compiled. The package and top-level rows run ``case-track_step_converge``, which compares the DAC words and frames of a closed loop with the model, because a package constant also reaches the expectations of a unit testbench. The keyword rule classes all twelve lines as datapath, and the second list found no control line in these files, although some of the connections and copies carry strobes (``drain_soon``, the staging pass's tracking flag). ``tbx_desc_fifo`` stays one row short, because its change adds a single drawable line. ``tbx_counters`` has only control lines by the keyword rule, since its counter sums match the word ``count``. M211 then replaced M114 on the tone estimator's changed lines as a control row (``--kind control --count 1 track=unit-track:rtl/tbx_track_tone.sv``, same seed and revision). The keyword rule classes its line as control for the word ``error``, although the line is an addition. The table now holds 182 faults, 91 on control lines and 91 on datapath lines.
 
 .. list-table:: Rows of the files changed since release 1.0
    :header-rows: 1
@@ -968,11 +968,11 @@ Here ``fa34b25`` is the commit of release 1.0. The draw added M199 to M210, and 
      - 3
      - 6
    * - ``tbx_track_tone``
-     - 2
      - 3
-     - 5
+     - 3
+     - 6
 
-Eleven of the twelve new faults are caught. M201 widens the loop's estimate by one bit and survives its case, because the estimate is clamped to 256 times the bound, which needs 19 bits. It is proved equivalent to the design as described below. The twelve rows were run with ``scripts/run_mutants.py --only``, and the counts of the older rows below are those of their last full run.
+Twelve of the thirteen new faults are caught. M201 widens the loop's estimate by one bit and survives its case, because the estimate is clamped to 256 times the bound, which needs 19 bits. It is proved equivalent to the design as described below. The thirteen rows were run with ``scripts/run_mutants.py --only``, and the counts of the older rows below are those of their last full run.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -980,7 +980,7 @@ Eleven of the twelve new faults are caught. M201 widens the loop's estimate by o
    * - Outcome
      - Faults
    * - caught by its test
-     - 155
+     - 156
    * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
      - 24 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M113, M115, M116, M119, M175, M176, M163, M164, M156, M201)
    * - waived, with the reason in ``dv/mutants/waivers.txt``

@@ -93,7 +93,7 @@ Every figure below names the make target that measured it. The simulation, cover
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
 | RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values (107 runs) | `make coverage` |
 | Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 13 of 13 pass, the longest (the frame builder's stream proof, record format 0) in 191 s and the demodulator's in 168 s, in the CI run |  `make formal` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 181 faults (95 new on the lines of the tracking loop): 155 caught, 24 proved equivalent, 2 waived (M10, M22), 0 survived; the last 12 rows (M199 to M210) were run with `scripts/run_mutants.py --only` and the others in the last full run, the proofs of the new rows were run one by one with `scripts/prove_mutant.py`, and `make mutant-proofs`, which reruns all 24, was not run as a whole on the tracked design | `make mutants`, `make mutant-proofs` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 182 faults (96 new on the lines of the tracking loop): 156 caught, 24 proved equivalent, 2 waived (M10, M22), 0 survived; the last 13 rows (M199 to M211) were run with `scripts/run_mutants.py --only` and the others in the last full run, the proofs of the new rows were run one by one with `scripts/prove_mutant.py`, and `make mutant-proofs`, which reruns all 24, was not run as a whole on the tracked design | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds, tracked design | 450 MHz with no negative slack in the timing report | met: 1,024 tones +35.5 ps, 64 tones +2.9 ps | `make synth` |
 | Layout of `tbx_track` at 64 tones, WC and BC, tracked design | every net routed, no router DRC violation, no negative setup or hold slack | met: 49,983 cells, every net routed, no DRC violation; setup +498.3 ps (WC), hold +4.1 ps (BC) | `make pnr-tbx_track` |
 | Layout of the other 11 units at 64 tones, release 1.0 | as above | met by all 11 units on release 1.0; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC); not rerun on the tracked design | `make pnr` |
@@ -121,7 +121,7 @@ Every figure below names the make target that measured it. The simulation, cover
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they took 93 s and 130 s in the last CI run.
-- CI took 2,330 s on this 8-core machine (lint 51 s, test 387 s, elab 12 s, coverage 1,021 s, formal 275 s, mutants 584 s), over its 30-minute target. Nothing was cut from it. The coverage build of the register testbench alone took 660 s and the mutant table has grown from 88 to 169 rows with the tracking loop. The 12 rows drawn after that run took about 860 s of run time between them (six of them run a 64-tone case), which adds about 215 s to `mutants` at four at a time.
+- CI took 2,330 s on this 8-core machine (lint 51 s, test 387 s, elab 12 s, coverage 1,021 s, formal 275 s, mutants 584 s), over its 30-minute target. Nothing was cut from it. The coverage build of the register testbench alone took 660 s and the mutant table has grown from 88 to 169 rows with the tracking loop. The 13 rows drawn after that run took about 880 s of run time between them (six of them run a 64-tone case), which adds about 220 s to `mutants` at four at a time.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about two and a half hours and is not part of CI.
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only. M201 is proved on the tone estimator alone, and that `tbx_track` stores and returns its estimate unchanged rests on reading the code.
