@@ -886,7 +886,7 @@ By that count five files were short. ``tbx_pkg``, ``tbx_top``, ``tbx_table`` and
    python3 scripts/draw_mutants.py --operators second --since fa34b25 --seed tabuaeran --count 1 demod=unit-demod:rtl/tbx_desc_fifo.sv
    python3 scripts/draw_mutants.py --operators second --since fa34b25 --seed tabuaeran --count 2 tone=unit-tone:rtl/tbx_tone.sv
 
-Here ``fa34b25`` is the commit of release 1.0. The draw added M199 to M210, and every one of them compiled. The package and top-level rows run ``case-track_step_converge``, which compares the DAC words and frames of a closed loop with the model, because a package constant also reaches the expectations of a unit testbench. The keyword rule classes all twelve lines as datapath, and the second list found no control line in these files, although some of the connections and copies carry strobes (``drain_soon``, the staging pass's tracking flag). ``tbx_desc_fifo`` stays one row short, because its change adds a single drawable line. ``tbx_counters`` has only control lines by the keyword rule, since its counter sums match the word ``count``. M211 then replaced M114 on the tone estimator's changed lines as a control row (``--kind control --count 1 track=unit-track:rtl/tbx_track_tone.sv``, same seed and revision). The keyword rule classes its line as control for the word ``error``, although the line is an addition. The table now holds 182 faults, 91 on control lines and 91 on datapath lines.
+Here ``fa34b25`` is the commit of release 1.0. The draw added M199 to M210, and every one of them compiled. The package and top-level rows run ``case-track_step_converge``, which compares the DAC words and frames of a closed loop with the model, because a package constant also reaches the expectations of a unit testbench. The keyword rule classes all twelve lines as datapath, as it does every line of these files that the second list reaches, although some of the connections and copies carry strobes (``drain_soon``, the staging pass's tracking flag). ``tbx_desc_fifo`` stays two rows short, because its change adds a single drawable line. ``tbx_counters`` has only control lines by the keyword rule, since its counter sums match the word ``count``. M211 then replaced M114 on the tone estimator's changed lines as a control row (``--kind control --count 1 track=unit-track:rtl/tbx_track_tone.sv``, same seed and revision). The keyword rule classes its line as control for the word ``error``, although the line is an addition. The table now holds 182 faults, 91 on control lines and 91 on datapath lines.
 
 .. list-table:: Rows of the files changed since release 1.0
    :header-rows: 1
