@@ -46,7 +46,8 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|enable|start|stop|finish|abort|land|pending|"
                            r"count|pointer|full|empty|take|drop|first|last|busy|error|run|fill)\w*", re.I)
 # Second operator list, for lines with no operator of the first
-PLAIN_OPERAND = r"(?!(?:begin|end|default)\b)(?![A-Z][A-Z0-9_]*\b)[A-Za-z_][\w.]*(?:\[[^\]]*\])*(?:\.[\w.]+(?:\[[^\]]*\])*)*"
+PLAIN_OPERAND = (r"(?!(?:begin|end|default)\b)(?![A-Z][A-Z0-9_]*\b)"
+                 r"[A-Za-z_][\w.]*(?:\[[^\]]*\])*(?:\.[\w.]+(?:\[[^\]]*\])*)*")
 CONSTANT = re.compile(r"^(\s*localparam\b[^=]*=\s*)(\d+)(\s*;.*)$")
 CONNECTION = re.compile(r"^(\s*\.(\w+)\s*\(\s*)(\w+)(\s*\)\s*,?\s*)$")
 ASSIGNMENT = re.compile(rf"^(\s*(?:assign\s+)?[\w.\[\]:]+\s*<?=\s*)({PLAIN_OPERAND})(\s*;\s*)$")
