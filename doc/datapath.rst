@@ -413,7 +413,7 @@ The mode is OFF, RUN or HOLD (``TRACK_MODE``). While the loop is off, frames hav
 * OFF to RUN or HOLD is a setting. It follows the rules of Settings changes: while the engine is idle and no settings are pending it applies to the next start, and otherwise it is held and lands at the first window start at or after the write's decision index with a new epoch. Windows from that start on have the loop on.
 * RUN to HOLD and HOLD to RUN change no epoch. A write that completes in cycle c applies to every window whose drain starts in cycle c + 1 or later.
 * RUN or HOLD to OFF, while the loop is on, is the return to OFF. It is a change: it cancels a tracking change in flight, starts a staging pass at once with the rules of a commit (N = ``N_ACTIVE``, the active bank, every offset zero), and lands at the first window start at or after the decision index of the cycle in which that pass completes, with a new epoch. Windows from that start on have the loop off, and the loop state is cleared there (Clearing below).
-* OFF written while the loop is off changes the held setting, if one is pending, and does nothing otherwise. For this rule the loop counts as on once its setting is in force and the engine is running or stopping, even before the first window with the loop on starts. While the engine is idle and no window has started with the loop on, OFF undoes a setting in force at once, so the next start has the loop off.
+* OFF written while the loop is off changes the held setting, if one is pending, and does nothing otherwise. Held settings then stay pending and land at their window start with a new epoch, and the loop stays off. For this rule the loop counts as on once its setting is in force and the engine is running or stopping, even before the first window with the loop on starts. While the engine is idle and no window has started with the loop on, OFF undoes a setting in force at once, so the next start has the loop off.
 
 In HOLD the loop state is frozen: estimates, outlier runs, counters and decisions stay as they are. A tracking change already in flight still lands, and records still carry offsets and retune bits.
 
