@@ -9,7 +9,8 @@ import tbx_pkg::*;
 input logic clk,
 input logic rst_n,
 input settings_req_t req,
-output settings_rsp_t rsp
+output settings_rsp_t rsp,
+output logic ready
 );
 tbx_settings #(.req_t(settings_req_t), .rsp_t(settings_rsp_t)) u_settings (.*);
 endmodule
@@ -25,7 +26,8 @@ import tbx_pkg::*;
 input logic clk,
 input logic rst_n,
 input settings_req_t req,
-output settings_rsp_t rsp
+output settings_rsp_t rsp,
+output logic ready
 );
 tbx_settings #(.req_t(settings_req_t), .rsp_t(settings_rsp_t)) u_settings (.*);
 endmodule
