@@ -9,16 +9,16 @@ module fakeram_32x46 (
     output logic [45:0] rd_out
 );
 
-  logic [45:0] mem[32];
-
-  // Write, or read with one cycle of latency
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-      rd_out <= 'x;
-    end else if (ce_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  fakeram_model #(
+      .DEPTH(32),
+      .WIDTH(46)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

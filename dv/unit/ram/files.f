@@ -1,4 +1,5 @@
 rtl/tbx_pkg.sv
+dv/macros/fakeram_model.sv
 dv/macros/fakeram7_2048x39.sv
 dv/macros/fakeram7_256x256.sv
 dv/macros/fakeram7_64x256.sv
