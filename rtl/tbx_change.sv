@@ -89,7 +89,6 @@ module tbx_change
   sweep_rsp_t                      sweep_rsp;
   settings_req_t                   settings_req;
   settings_rsp_t                   settings_rsp;
-  logic                            settings_ready;
 
   // Take a tracking pass only with no host change pending or starting
   // A commit or a return to OFF in the request's own cycle cancels the tracking change, so no pass
@@ -191,8 +190,7 @@ module tbx_change
       .clk  (clk),
       .rst_n(rst_n),
       .req  (settings_req),
-      .rsp  (settings_rsp),
-      .ready(settings_ready)
+      .rsp  (settings_rsp)
   );
 
   // Sweep sequencer
@@ -247,6 +245,18 @@ module tbx_change
       .req  (table_req),
       .rsp  (table_rsp)
   );
+
+  // Hand pending settings to the sequencer
+  // Raise ready in the cycle of the held write, one cycle ahead of pending, so the plan sees the
+  // write in its own channel sample. Drop it in the landing cycle, so that a write in the next
+  // cycle rises again instead of being taken for the settings that just landed.
+  logic settings_write;
+  logic settings_ready;
+
+  assign settings_write = settings_req.write_headroom || settings_req.write_control
+      || settings_req.write_gain || settings_req.write_phase || settings_req.write_track;
+  assign settings_ready = !time_rsp.settings_landed
+      && (settings_rsp.pending || (settings_write && time_rsp.state != SEQ_IDLE));
 
   // Outputs to the other units
   assign time_req.start          = req.start;
@@ -375,6 +385,11 @@ module tbx_change
   assert property (@(posedge clk) disable iff (checks_off)
       (time_rsp.landed || time_rsp.settings_landed) |-> time_rsp.win_start)
   else $error("tbx_change: landing pulse away from a window start");
+
+  a_settings_ready_ahead :
+  assert property (@(posedge clk) disable iff (checks_off)
+      1'b1 |=> settings_rsp.pending == $past(settings_ready))
+  else $error("tbx_change: settings ready differs from the next cycle's pending settings");
 
   a_pending_n_legal :
   assert property (@(posedge clk) disable iff (checks_off)

@@ -9,8 +9,7 @@ module tbx_settings
     input  logic clk,
     input  logic rst_n,
     input  req_t req,
-    output rsp_t rsp,
-    output logic ready
+    output rsp_t rsp
 );
 
   localparam logic [HEADROOM_BITS-1:0] HEADROOM_INIT = HEADROOM_BITS'(4);
@@ -93,24 +92,16 @@ module tbx_settings
 
   // Hold settings while windows run and land them at a window start
   // A write in the cycle of the landing pulse is the last one before the start, so it joins.
-  // The sequencer takes the next pending flag as its ready, so that the plan sees a held write in
-  // its own channel sample. Ready drops in the landing cycle, so that a write in the next cycle
-  // rises again instead of being taken for the settings that just landed.
-  always_comb begin
-    ready = pending;
-    if (req.landed) begin
-      ready = 1'b0;
-    end else if (write && held) begin
-      ready = 1'b1;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending      <= 1'b0;
       headroom_now <= HEADROOM_INIT;
     end else begin
-      pending <= ready;
+      if (req.landed) begin
+        pending <= 1'b0;
+      end else if (write && held) begin
+        pending <= 1'b1;
+      end
       if (req.landed || (write && !held)) begin
         headroom_now <= headroom_next;
       end

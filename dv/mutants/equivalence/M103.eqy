@@ -9,8 +9,7 @@ import tbx_pkg::*;
 input logic clk,
 input logic rst_n,
 input settings_req_t req,
-output settings_rsp_t rsp,
-output logic ready
+output settings_rsp_t rsp
 );
 tbx_settings #(.req_t(settings_req_t), .rsp_t(settings_rsp_t)) u_settings (.*);
 endmodule
@@ -26,8 +25,7 @@ import tbx_pkg::*;
 input logic clk,
 input logic rst_n,
 input settings_req_t req,
-output settings_rsp_t rsp,
-output logic ready
+output settings_rsp_t rsp
 );
 tbx_settings #(.req_t(settings_req_t), .rsp_t(settings_rsp_t)) u_settings (.*);
 endmodule
