@@ -127,4 +127,4 @@ Every figure below names the make target that measured it. The simulation, cover
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only.
 - Gaps in the unit testbenches, each left to the top-level cases: `unit-demod` and `unit-synth` run only at 1,024 tones, so the demodulator's short windows and the synthesis bank's 64-tone vectors are not run at unit level. `unit-tone`, `unit-anly` and `unit-demod` have no reset in mid-traffic. `unit-anly` never loads the counter and measures flatness on 4 of the 16 channels. `unit-regs` drives no PPS pulse and never accesses the monitor page. `unit-pkt` runs the monitor with all settings zero. `unit-ram` checks the stored words but not which macro shape the wrapper picks.
 - In `tbx_tone` the group match on the staging write looks redundant, because every lane compares the full lane index. A fault that drops it would likely survive.
-- Code repeated where one piece could serve: the counter-load detectors in the assertions of `tbx_adcfe` and `tbx_tone_lane`, and the clamp function of `tbx_adcfe` and `tbx_anly`. The mutant miters of M84 and M85 repeat their common part (about 60 lines). The tracking page `tbx_track_regs` repeats the offset decode, read select and counter read of the main and PPS pages in its own names, and the tracking unit testbenches repeat the vector-reading and watchdog parts of the other unit testbenches.
+- Code repeated where one piece could serve: the counter-load detectors in the assertions of `tbx_adcfe` and `tbx_tone_lane`, and the clamp function of `tbx_adcfe` and `tbx_anly`. The change control of the register file (`tbx_change`) also computes the next value of the settings pending flag beside `tbx_settings`, tied to it by an assertion, where an output of `tbx_settings` could serve. The mutant miters of M84 and M85 repeat their common part (about 60 lines). The tracking page `tbx_track_regs` repeats the offset decode, read select and counter read of the main and PPS pages in its own names, and the tracking unit testbenches repeat the vector-reading and watchdog parts of the other unit testbenches.
