@@ -318,6 +318,8 @@ module tb_top;
     .errors        (latency_errors)
   );
 
+  // Connect the loop's cover signals only on the RTL
+  // They are internal, so a netlist run, which defines TB_NO_RECORD_PROBE, leaves them open.
   tb_cover cover_points (
     .clk          (clk),
     .active       (active),
@@ -331,6 +333,34 @@ module tb_top;
     .axis_tlast   (axis_tlast),
     .frame_strobe (frame_strobe),
     .frame_flags  (frame_bytes[20])
+`ifndef TB_NO_RECORD_PROBE
+    ,
+    .drain            (dut.drain),
+    .discard          (dut.track_discard),
+    .track_ctl        (dut.track_ctl),
+    .track_status     (dut.track_status),
+    .gen_ctl          (dut.gen_ctl),
+    .counter_load     (dut.tick.load),
+    .start_first      (dut.u_time.present_first),
+    .start_settle     (dut.u_time.present_settle),
+    .loop_on          (dut.time_rsp.track_on),
+    .track_landed     (dut.time_rsp.track_landed),
+    .landing_count    (dut.u_time.track_count),
+    .planned_count    (dut.u_track.landing_count_q),
+    .change_cancel    (dut.time_req.change_cancel),
+    .pass_busy        (dut.u_regs.change_rsp.stage_busy),
+    .write_return     (dut.u_regs.track_page_ctl.write_return),
+    .write_setting    (dut.u_regs.track_page_ctl.write_setting),
+    .setting_on       (dut.u_regs.track_page_ctl.setting_on),
+    .settings_pending (dut.u_regs.change_rsp.settings_pending),
+    .state_live       (|dut.u_track.state_valid_q),
+    .write_valid      (dut.u_track.mark_q[14].valid),
+    .write_decided    (dut.u_track.window_q.decided),
+    .max_step         (dut.u_track.window_q.cfg.step),
+    .applied          ({dut.u_track.applied_14[1], dut.u_track.applied_14[0]}),
+    .decided          ({dut.u_track.decided_14[1], dut.u_track.decided_14[0]}),
+    .estimate         ({dut.u_track.estimate_14[1], dut.u_track.estimate_14[0]})
+`endif
   );
 
   // Log monitor entries and completed writes
