@@ -10,6 +10,7 @@ import sys
 POINT = re.compile(r"^C '(?P<key>.*)' (?P<count>\d+)\s*$")
 RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
 COVER = re.compile(r"\bcover\s+property\b")
+LABEL = re.compile(r"^(?P<label>[A-Za-z_]\w*)\s*:\s*cover\s+property\b")
 PROCESS = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial)\b")
 EXCLUSION = re.compile(r"^(?P<file>\S+)\s+(?P<what>/(?:[^/\\]|\\.)*/|\S+)(?:\s+(?P<reason>.*))?$")
 
@@ -148,17 +149,27 @@ def read_exclusions(path, root):
 
 
 def read_cover_points(path):
-    """Return (line, group, text) for every cover property of the testbench file."""
+    """Return (line, group, text) for every cover property of the testbench file.
+
+    The group is the first line of the last comment block above the point, and a labelled
+    point's text begins with its label.
+    """
     if not path.is_file():
         raise InputError(f"cover point file {path} is missing")
     lines = path.read_text().splitlines()
     group = ""
+    in_comment = False
     found = []
     for number, line in enumerate(lines, 1):
         stripped = line.strip()
-        if stripped.startswith("//") and number > 1:
-            group = stripped.lstrip("/").strip()
-        elif COVER.search(stripped):
+        if stripped.startswith("//"):
+            if number > 1 and not in_comment:
+                group = stripped.lstrip("/").strip()
+            in_comment = True
+            continue
+        in_comment = False
+        if COVER.search(stripped):
+            label = LABEL.match(stripped)
             text = stripped
             follow = number
             while ";" not in text and follow < len(lines):
@@ -167,6 +178,8 @@ def read_cover_points(path):
             text = COVER.split(text, 1)[1].strip().rstrip(";").strip()
             if text.startswith("(") and text.endswith(")"):
                 text = text[1:-1].strip()
+            if label:
+                text = f"{label.group('label')}: {text}"
             found.append((number, group, text))
     if not found:
         raise InputError(f"{path}: no cover property found")
