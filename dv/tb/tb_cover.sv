@@ -35,7 +35,6 @@ module tb_cover
   input logic           write_setting,
   input logic           setting_on,
   input logic           settings_pending,
-  input logic           state_live,
   input logic           write_valid,
   input logic           write_decided,
   input logic [7:0]     max_step,
@@ -51,12 +50,19 @@ module tb_cover
   logic       clear_taken;
   logic       start_alone;
   logic       after_load;
+  logic       moved;
   logic [1:0] step_limited;
   logic signed [DISTANCE_BITS-1:0] step_limit;
 
   // Note a clearing window as the loop takes it
   assign clear_taken = (drain.valid && drain.first && drain.win.tag.clear)
       || (discard.valid && discard.win.tag.clear);
+
+  // Note a tracking landing since the last clearing window
+  always_ff @(posedge clk) begin
+    if (!active || clear_taken) moved <= 1'b0;
+    else if (track_landed) moved <= 1'b1;
+  end
 
   // Tell a start from idle or a PPS start from a restart
   // The first start after a counter load is the PPS start.
@@ -69,8 +75,8 @@ module tb_cover
   end
 
   // Find a move cut to the maximum step
-  // The nearest bin is (f + 128) >>> 8, and the step limit applied when that bin lies more than M
-  // bins from p while the decided offset moved.
+  // A move was cut to M when the estimate's nearest bin, (f + 128) >>> 8, lies more than M bins
+  // from p.
   assign step_limit = $signed(DISTANCE_BITS'(max_step));
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
@@ -143,7 +149,7 @@ module tb_cover
   c_landing_pps_start: cover property (track_landed && start_alone && after_load);
 
   // Clearing
-  c_clear_with_state: cover property (clear_taken && state_live);
+  c_clear_after_landing: cover property (clear_taken && moved);
   c_clear_ends_lockout: cover property (clear_taken && track_status.lockout);
 
 endmodule

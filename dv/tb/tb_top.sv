@@ -353,7 +353,6 @@ module tb_top;
     .write_setting    (dut.u_regs.track_page_ctl.write_setting),
     .setting_on       (dut.u_regs.track_page_ctl.setting_on),
     .settings_pending (dut.u_regs.change_rsp.settings_pending),
-    .state_live       (|dut.u_track.state_valid_q),
     .write_valid      (dut.u_track.mark_q[14].valid),
     .write_decided    (dut.u_track.window_q.decided),
     .max_step         (dut.u_track.window_q.cfg.step),
