@@ -57,7 +57,7 @@ Every piece is a module with its own file in ``dv/tb``. The pieces share the cyc
    * - ``tb_latency.sv``
      - measures the output latency of every frame against ``windows.txt``
    * - ``tb_cover.sv``
-     - cover points on the ports and on received frames
+     - cover points on the ports, on received frames and on the tracking loop
    * - ``tb_pkg.sv``
      - text parsing, CRC-32, register offsets and the window record
    * - ``tb_chip.sv``, ``tb_two_chips.sv``
@@ -811,6 +811,8 @@ Cover points
 
 ``tb_cover.sv`` holds the cover points below. The simulator that runs ``make test`` counts no coverage, so they are counted in a Verilator build of the same testbench with user coverage enabled, which also gives line and branch coverage of the RTL. That build starts every variable from a random value instead of zero (unique initial values, drawn at run time from the fixed seed ``COV_SEED``, 1 by default), so the coverage runs are random-start runs too.
 
+The points on the ports and frames come first. The tracking loop's points read signals inside ``tbx_top``, which ``tb_top`` passes to ``tb_cover`` by hierarchical reference. A netlist run defines ``TB_NO_RECORD_PROBE`` and leaves those ports open. Each tracking point has a label, which the coverage report prints in front of its property, and the report names the group of each point after the first line of the comment above it.
+
 .. list-table:: Cover points
    :header-rows: 1
 
@@ -828,6 +830,68 @@ Cover points
      - ``long_stall_drops``
    * - received frame with the over-range, clip or reconfiguration flag, and with no flag
      - ``sum_injection_events``, ``clip_in_phase``, every case
+
+The tracking points follow the terms of Resonance tracking in the datapath chapter. A mode is in force for a window when the loop takes the window's first drained pair with that mode. The phase of a cancel is that of the tracking change in flight when the commit or the return to OFF completes, in channel sample m.
+
+.. list-table:: Tracking cover points
+   :header-rows: 1
+
+   * - Label
+     - Event
+     - Reached by
+   * - ``c_mode_off``, ``c_mode_run``, ``c_mode_hold``
+     - a drained window with the loop off, on in RUN, on in HOLD
+     - every case, ``track_step_converge``, ``track_mode_hold``
+   * - ``c_off_to_run``, ``c_off_to_hold``
+     - the first start with the loop on, with RUN or HOLD in ``TRACK_MODE``
+     - most tracking cases, ``track_mode_hold``
+   * - ``c_run_to_hold``, ``c_hold_to_run``
+     - a mode write between RUN and HOLD while windows run with the loop on
+     - ``track_mode_hold``, ``track_mode_cycle``
+   * - ``c_run_to_off``, ``c_hold_to_off``
+     - the return to OFF written in RUN or in HOLD
+     - ``track_mode_cycle``, ``track_mode_hold``, ``track_registers``
+   * - ``c_off_over_held_setting``
+     - OFF written while the loop is off and its setting is held as pending settings
+     - ``track_off_held``
+   * - ``c_reacquire``
+     - an outlier run reaching the run count, counted in ``TRACK_REACQUIRES``
+     - ``track_outlier_reacquire``, ``track_outlier_glitch``
+   * - ``c_bound_hit``
+     - a record counted in ``TRACK_BOUND_HITS``
+     - ``track_bound_step``, ``track_bound_clamp``
+   * - ``c_step_limited``
+     - a decided tone whose nearest bin lies more than M bins from p_t, so a_t = p_t + M or p_t - M
+     - ``track_bound_clamp``, ``track_cancel_phases``
+   * - ``c_cancel_at_request``
+     - a cancel in the cycle t_r of the request, so the pass never starts
+     - ``track_commit_at_request``, ``track_return_at_request``
+   * - ``c_cancel_pass_running``
+     - a cancel while the tracking pass runs
+     - ``track_commit_cancel``, ``track_cancel_phases``
+   * - ``c_cancel_pass_done_landing_cut``
+     - a cancel after the pass completed, before the landing start, with no tracking landing at a start up to m + 3
+     - ``track_commit_cancel``, ``track_cancel_phases``
+   * - ``c_cancel_pass_done_landing_kept``
+     - a cancel after the pass completed, before the landing start, with the landing at a start up to m + 3
+     - ``track_cancel_still_lands``, ``track_commit_cancel``
+   * - ``c_cancel_landed_not_taken``
+     - a cancel after the landing start, before the loop takes the window with count c*
+     - ``track_commit_at_landing``, ``track_commit_at_take``
+   * - ``c_lockout_ends_on_discard``
+     - a window with count c* that is discarded, not drained, and ends the lockout
+     - ``track_restart_pps``, ``track_load_in_drain``
+   * - ``c_landing_idle_start``, ``c_landing_restart``, ``c_landing_pps_start``
+     - a tracking landing at a start from idle, at a restart, at a PPS start
+     - ``track_stop_landing``, ``track_restart_landing``, ``track_load_in_pass``
+   * - ``c_clear_after_landing``
+     - a clearing window taken after a tracking landing
+     - ``track_cancel_phases``, ``track_swap_new_n``
+   * - ``c_clear_ends_lockout``
+     - a clearing window taken while a tracking change is in flight or cancelled before its landing window
+     - ``track_commit_cancel``, ``track_commit_at_request``
+
+A tracking landing comes at most three channel samples after a cancel, so ``c_cancel_pass_done_landing_cut`` waits eight cycles for it. A restart on a window boundary carries the same markers as a boundary, so ``c_landing_restart`` counts it only when the start begins a new epoch and no settings land there. The PPS start is taken to be the first start after a counter load.
 
 Targets
 -------
