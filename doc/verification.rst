@@ -841,7 +841,7 @@ The tracking points follow the terms of Resonance tracking in the datapath chapt
      - Reached by
    * - ``c_mode_off``, ``c_mode_run``, ``c_mode_hold``
      - a drained window with the loop off, on in RUN, on in HOLD
-     - every case, ``track_step_converge``, ``track_mode_hold``
+     - most cases, ``track_step_converge``, ``track_mode_hold``
    * - ``c_off_to_run``, ``c_off_to_hold``
      - the first start with the loop on, with RUN or HOLD in ``TRACK_MODE``
      - most tracking cases, ``track_mode_hold``
@@ -859,16 +859,16 @@ The tracking points follow the terms of Resonance tracking in the datapath chapt
      - ``track_outlier_reacquire``, ``track_outlier_glitch``
    * - ``c_bound_hit``
      - a record counted in ``TRACK_BOUND_HITS``
-     - ``track_bound_step``, ``track_bound_clamp``
+     - ``track_bound_step``, ``track_bound_clamp``, ``track_decision_edges``
    * - ``c_step_limited``
      - a decided tone whose nearest bin lies more than M bins from p_t, so a_t = p_t + M or p_t - M
-     - ``track_bound_clamp``, ``track_cancel_phases``
+     - ``track_bound_clamp``, ``track_count_wrap``, ``track_cancel_phases``
    * - ``c_cancel_at_request``
      - a cancel in the cycle t_r of the request, so the pass never starts
      - ``track_commit_at_request``, ``track_return_at_request``
    * - ``c_cancel_pass_running``
      - a cancel while the tracking pass runs
-     - ``track_commit_cancel``, ``track_cancel_phases``
+     - ``track_commit_cancel``, ``track_cancel_phases``, ``track_cancel_edges``
    * - ``c_cancel_pass_done_landing_cut``
      - a cancel after the pass completed, before the landing start, with no tracking landing at a start up to m + 3
      - ``track_commit_cancel``, ``track_cancel_phases``
@@ -880,16 +880,16 @@ The tracking points follow the terms of Resonance tracking in the datapath chapt
      - ``track_commit_at_landing``, ``track_commit_at_take``
    * - ``c_lockout_ends_on_discard``
      - a window with count c* that is discarded, not drained, and ends the lockout
-     - ``track_restart_pps``, ``track_load_in_drain``
+     - ``track_restart_pps``, ``track_load_in_drain``, ``track_load_two_discards``, ``track_count_wrap``
    * - ``c_landing_idle_start``, ``c_landing_restart``, ``c_landing_pps_start``
      - a tracking landing at a start from idle, at a restart, at a PPS start
-     - ``track_stop_landing``, ``track_restart_landing``, ``track_load_in_pass``
+     - ``track_stop_landing``, ``track_restart_landing``, ``track_load_in_pass`` and ``track_pps_idle_landing``
    * - ``c_clear_after_landing``
      - a clearing window taken after a tracking landing
      - ``track_cancel_phases``, ``track_swap_new_n``
    * - ``c_clear_ends_lockout``
      - a clearing window taken while a tracking change is in flight or cancelled before its landing window
-     - ``track_commit_cancel``, ``track_commit_at_request``
+     - ``track_commit_cancel``, ``track_cancel_edges``, ``track_commit_at_request``
 
 A tracking landing comes at most three channel samples after a cancel, so ``c_cancel_pass_done_landing_cut`` waits eight cycles for it. A restart on a window boundary carries the same markers as a boundary, so ``c_landing_restart`` counts it only when the start begins a new epoch and no settings land there. The PPS start is taken to be the first start after a counter load.
 
