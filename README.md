@@ -91,7 +91,7 @@ Every figure below names the make target that measured it. The simulation, cover
 | Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values (107 runs) | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 36 of 36 cover points (24 on the tracking loop), every unit testbench and 64-tone case built with random start values (119 runs) | `make coverage` |
 | Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 13 of 13 pass, the longest (the frame builder's stream proof, record format 0) in 191 s and the demodulator's in 168 s, in the CI run |  `make formal` |
 | Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 169 faults (83 new on the lines of the tracking loop): 144 caught, 23 proved equivalent, 2 waived (M10, M22), 0 survived; the proofs of the new rows were run one by one with `scripts/prove_mutant.py`, and `make mutant-proofs`, which reruns all 23, was not run on the tracked design | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds, tracked design | 450 MHz with no negative slack in the timing report | met: 1,024 tones +35.5 ps, 64 tones +2.9 ps | `make synth` |
