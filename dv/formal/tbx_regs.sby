@@ -7,6 +7,8 @@ rejected: default
 wait: cut default
 # Wait limit one cycle short, which must fail
 wait_tight: cut
+# Tracking-change protocol at 16 tones
+protocol: default
 
 [options]
 mode prove
@@ -17,12 +19,14 @@ wait_tight: expect fail
 handshake: abc pdr
 wait: abc pdr
 wait_tight: abc pdr
+protocol: abc pdr
 rejected: smtbmc yices
 
 [script]
 handshake: read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_change.sv tbx_main_regs.sv tbx_track_regs.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
 wait: read_slang -D SYNTHESIS -D CHECK_WAIT -G TONES=16 tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_change.sv tbx_main_regs.sv tbx_track_regs.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
 wait_tight: read_slang -D SYNTHESIS -D CHECK_WAIT -G TONES=16 -G WAIT_LIMIT=30 tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_change.sv tbx_main_regs.sv tbx_track_regs.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
+protocol: read_slang -D SYNTHESIS -D CHECK_PROTOCOL -G TONES=16 tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_change.sv tbx_main_regs.sv tbx_track_regs.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
 rejected: read_slang -D SYNTHESIS -D CHECK_REJECTED tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_sweep.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_change.sv tbx_main_regs.sv tbx_track_regs.sv tbx_regs.sv tbx_regs_formal.sv --top tbx_regs_formal
 cut: cutpoint w:dut.u_main.counter_value w:dut.mon_page_rsp w:dut.pps_page_rsp w:dut.u_change.settings_rsp w:dut.track_page_rsp
 prep -top tbx_regs_formal

@@ -225,6 +225,115 @@ module tbx_regs_formal
                                                                : counter_before[index]);
   end
 
+`ifdef CHECK_PROTOCOL
+  // Follow the words of each staging pass from their read to the lanes
+  // A word passes the read, the entry register, 23 divider stages and the output register.
+  localparam int unsigned WORD_LATENCY = PHASE_BITS + 10;
+  localparam int unsigned PASS_LIMIT = TONES + 41;
+  localparam int unsigned AGE_BITS = $clog2(PASS_LIMIT + 2);
+
+  logic                    stage_start;
+  logic                    stage_track;
+  logic                    cancel;
+  logic                    track_start;
+  logic                    pass_kind;
+  logic [WORD_LATENCY-1:0] read_any;
+  logic [WORD_LATENCY-1:0] read_track;
+  logic                    after_cancel;
+  logic                    cancel_q;
+  logic                    cut;
+  logic [AGE_BITS-1:0]     age;
+
+  assign stage_start = dut.u_change.table_req.stage_start;
+  assign stage_track = dut.u_change.table_req.stage_track;
+  assign cancel = dut.u_change.cancel;
+  assign track_start = dut.u_change.track_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_kind    <= 1'b0;
+      read_any     <= '0;
+      read_track   <= '0;
+      after_cancel <= 1'b0;
+      cancel_q     <= 1'b0;
+      cut          <= 1'b0;
+      age          <= '0;
+    end else begin
+      if (stage_start) begin
+        pass_kind <= stage_track;
+      end
+      read_any   <= {read_any[WORD_LATENCY-2:0], dut.u_change.u_table.stage_rsp.read};
+      read_track <= {read_track[WORD_LATENCY-2:0], dut.u_change.u_table.stage_rsp.read && pass_kind};
+      if (cancel) begin
+        after_cancel <= 1'b1;
+      end else if (stage_start && stage_track) begin
+        after_cancel <= 1'b0;
+      end
+      cancel_q <= time_req.change_cancel;
+      if (time_req.change_cancel) begin
+        cut <= 1'b1;
+      end else if (time_rsp.landed) begin
+        cut <= 1'b0;
+      end
+      if (track_start) begin
+        age <= AGE_BITS'(1);
+      end else if (age != '0 && age != '1) begin
+        age <= age + 1'b1;
+      end
+    end
+  end
+
+  // Ask for a pass only while the loop is on, and turn the loop off only at a return's landing
+  logic landed_q;
+  logic off_q;
+  logic track_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q   <= 1'b0;
+      off_q      <= 1'b0;
+      track_on_q <= 1'b0;
+    end else begin
+      landed_q   <= time_rsp.landed;
+      off_q      <= dut.u_change.off_pending;
+      track_on_q <= time_rsp.track_on;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!track_status.request || time_rsp.track_on);
+      assume (!(track_on_q && !time_rsp.track_on) || (landed_q && off_q));
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n) begin
+      p_one_change : assert (!(dut.u_change.pending && dut.u_change.track_pending));
+      p_pass_alone : assert (!track_start || !(dut.u_change.track_pending
+          || dut.change_rsp.stage_busy || dut.u_change.table_rsp.stage_ready));
+      p_no_pass_over_host : assert (!(stage_start && stage_track) || !(dut.u_change.pending
+          || cancel || dut.u_change.track_pending));
+      p_word_after_read : assert (!stage_wr.valid || read_any[WORD_LATENCY-1]);
+      p_no_track_word_after_cancel : assert (!(stage_wr.valid && read_track[WORD_LATENCY-1])
+          || !after_cancel);
+      p_pass_time : assert (!dut.u_change.track_pending || age < AGE_BITS'(PASS_LIMIT)
+          || dut.u_change.table_rsp.stage_ready);
+      p_cancel_with_track : assert (!time_req.change_cancel || time_req.change_track);
+      p_track_after_cancel : assert (!cut || !time_req.change_track);
+      p_ready_after_cancel : assert (!cancel_q || !time_req.change_ready);
+      p_change_kind : assert (!time_req.change_ready
+          || !(time_req.change_track && time_req.change_off));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_track_word : cover (stage_wr.valid && read_track[WORD_LATENCY-1]);
+    end
+  end
+`else
   // Properties
   always_comb begin
     p_no_response_unasked : assert (!apb_rsp.pready || access);
@@ -265,5 +374,6 @@ module tbx_regs_formal
 `endif
     end
   end
+`endif
 
 endmodule
