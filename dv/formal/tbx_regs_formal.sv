@@ -310,6 +310,10 @@ module tbx_regs_formal
   // Properties
   always_comb begin
     if (rst_n) begin
+`ifdef CHECK_PASS_TIME
+      p_pass_time : assert (!dut.u_change.track_pending || age < AGE_BITS'(PASS_LIMIT)
+          || dut.u_change.table_rsp.stage_ready);
+`else
       p_one_change : assert (!(dut.u_change.pending && dut.u_change.track_pending));
       p_pass_alone : assert (!track_start || !(dut.u_change.track_pending
           || dut.change_rsp.stage_busy || dut.u_change.table_rsp.stage_ready));
@@ -318,13 +322,12 @@ module tbx_regs_formal
       p_word_after_read : assert (!stage_wr.valid || read_any[WORD_LATENCY-1]);
       p_no_track_word_after_cancel : assert (!(stage_wr.valid && read_track[WORD_LATENCY-1])
           || !after_cancel);
-      p_pass_time : assert (!dut.u_change.track_pending || age < AGE_BITS'(PASS_LIMIT)
-          || dut.u_change.table_rsp.stage_ready);
       p_cancel_with_track : assert (!time_req.change_cancel || time_req.change_track);
       p_track_after_cancel : assert (!cut || !time_req.change_track);
       p_ready_after_cancel : assert (!cancel_q || !time_req.change_ready);
       p_change_kind : assert (!time_req.change_ready
           || !(time_req.change_track && time_req.change_off));
+`endif
     end
   end
 

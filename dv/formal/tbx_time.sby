@@ -1,14 +1,23 @@
-# Window sequencer, 64 tones, unbounded (k-induction of depth 4)
+# Window sequencer, 64 tones
+
+[tasks]
+prove: default
+cancel: default
+landings: default
 
 [options]
 mode prove
-depth 4
+prove: depth 4
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+cancel: abc pdr
+landings: abc pdr
 
 [script]
-read_slang -D SYNTHESIS tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_time_formal.sv --top tbx_time_formal
+prove: read_slang -D SYNTHESIS tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_time_formal.sv --top tbx_time_formal
+cancel: read_slang -D SYNTHESIS -D CHECK_CANCEL tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_time_formal.sv --top tbx_time_formal
+landings: read_slang -D SYNTHESIS -D CHECK_CANCEL -D CHECK_LANDINGS tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_time_formal.sv --top tbx_time_formal
 prep -top tbx_time_formal
 
 [files]
