@@ -9,18 +9,22 @@ limit=${FORMAL_LIMIT:-240}
 # Unit and task of each proof
 proofs=(
   "tbx_desc_fifo"
-  "tbx_time"
+  "tbx_time prove"
+  "tbx_time cancel"
   "tbx_pps prove"
   "tbx_pps reach"
   "tbx_regs handshake"
   "tbx_regs rejected"
   "tbx_regs wait"
+  "tbx_regs protocol"
+  "tbx_regs pass"
   "tbx_pkt held"
   "tbx_pkt bound"
   "tbx_pkt stream"
   "tbx_pkt order"
   "tbx_pkt reach"
   "tbx_demod"
+  "tbx_track"
 )
 
 mkdir -p "$build"
