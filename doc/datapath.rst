@@ -520,7 +520,7 @@ The tracking pass is a staging pass that starts as if a commit had completed in 
 
 before the split into wq and wr. Offset, amplitude and enable are staged as they are. The pass reads tone k in cycle t_r + 1 + k and completes in cycle t_r + T + 41. The change lands at the first window start at or after the decision index of that cycle, with the rules of a change, except that the epoch does not increment, no window is flagged for it, and K increments. The landing does not change N, the active bank or the sweep index. A tracking change whose pass has completed lands at a start from idle, a restart or a PPS start like any change.
 
-A commit or a return to OFF that completes in a cycle of channel sample m cancels a tracking change in flight. Its pass, if still running, is abandoned at the end of cycle t0, the cycle of the commit, together with the words still in its divider, so no tracking word leaves the staging pass after cycle t0. The change lands at no start from m + 4 on. A tracking landing at a start up to m + 3 still happens, and the loop learns of it from the count of the windows that start there. The loop therefore keeps every a_t and c* after a cancel, although a_t reads as p_t from the cycle after it. A window with count c* that the loop takes before a clearing window still lands the change, and its records and those of the window before it carry the offsets and retune bits of a landing. The commit's own pass starts with the usual rules and stages every tone with its table word, so the host pass never meets staged registers that a tracking pass is still writing. The commit's landing clears the loop.
+A commit or a return to OFF that completes in a cycle of channel sample m cancels a tracking change in flight. Its pass, if still running, is abandoned at the end of cycle t0, the cycle of the commit, together with the words still in its divider, so no tracking word leaves the staging pass after cycle t0. The change lands at no start from m + 4 on, and at no start after a counter load that follows the cancel, because the load restarts the count of channel samples. A tracking landing at a start up to m + 3 still happens, and the loop learns of it from the count of the windows that start there. The loop therefore keeps every a_t and c* after a cancel, although a_t reads as p_t from the cycle after it. A window with count c* that the loop takes before a clearing window still lands the change, and its records and those of the window before it carry the offsets and retune bits of a landing. The commit's own pass starts with the usual rules and stages every tone with its table word, so the host pass never meets staged registers that a tracking pass is still writing. The commit's landing clears the loop.
 
 With 1,024 tones, N = 1,024 and D = 255 the pass completes after the next window start, so a move decided from the window that starts at s lands at s + 3N, the start of the third window after it. Each measurement is taken against the offset in force in its own window, so the estimate is not disturbed by the delay.
 
