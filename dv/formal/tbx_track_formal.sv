@@ -30,6 +30,7 @@ module tbx_track_formal
   // Quiet time after a drain's last pair, past t_r and the T reads of a tracking pass
   localparam int unsigned QUIET = TRACK_LEAD + 1 + TONES + 4;
   localparam int unsigned QUIET_BITS = $clog2(QUIET + 1);
+  localparam int unsigned LEAD_BITS = $clog2(TRACK_LEAD + 2);
 
   typedef logic signed [TRACK_OFFSET_BITS-1:0] offset_t;
 
@@ -146,7 +147,7 @@ module tbx_track_formal
     if (started) assume (watch == watch_q);
   end
 
-  // Reference of the change in flight, from the request to its landing or a clearing
+  // Follow the change in flight from its request to its landing or a clearing
   logic                        taken;
   logic                        taken_clear;
   logic [TRACK_COUNT_BITS-1:0] taken_count;
@@ -200,7 +201,7 @@ module tbx_track_formal
   assign decided = dut.select_q ? watch_slot[TRACK_OFFSET_BITS-1:0]
                                 : watch_slot[SLOT_BITS-1-:TRACK_OFFSET_BITS];
 
-  // Values of the cycle before
+  // Keep the values of the cycle before
   logic    last_valid;
   logic    last_lands;
   logic    last_clears;
@@ -222,7 +223,7 @@ module tbx_track_formal
     last_decided <= decided;
   end
 
-  // Watched tone's applied offset on its way through the estimator
+  // Follow the watched tone's applied offset through the estimator
   logic [SLOT_BITS-1:0] read_slot;
   logic [SLOT_BITS-1:0] state_slot;
   logic [14:4]          pipe_follows;
@@ -261,7 +262,7 @@ module tbx_track_formal
         || dut.mark_q[stage].pair == PAIR_BITS'(since - SINCE_BITS'(stage)));
   end
 
-  // Properties
+  // Note any pair marker in the pipeline
   logic marks;
 
   assign marks = dut.mark_q[1].valid || dut.mark_q[2].valid || dut.mark_q[3].valid
@@ -270,11 +271,12 @@ module tbx_track_formal
       || dut.mark_q[10].valid || dut.mark_q[11].valid || dut.mark_q[12].valid
       || dut.mark_q[13].valid || dut.mark_q[14].valid;
 
+  // Helpers for the induction
   always_comb begin
     if (rst_n) begin
       p_drain_busy : assert (!(to_first != '0 || drain.valid || marks) || dut.drain_busy_q);
       p_lead_quiet : assert (quiet > QUIET_BITS'(QUIET - TRACK_LEAD - 1)
-          ? dut.lead_q == 5'(quiet - QUIET_BITS'(QUIET - TRACK_LEAD - 1)) : dut.lead_q == '0);
+          ? dut.lead_q == LEAD_BITS'(quiet - QUIET_BITS'(QUIET - TRACK_LEAD - 1)) : dut.lead_q == '0);
       p_lead_busy : assert (dut.lead_q == '0 || dut.drain_busy_q);
       p_quiet_range : assert (quiet <= QUIET_BITS'(QUIET) && pairs_left <= (PAIR_BITS + 1)'(PAIRS)
           && to_first <= 3'(LEAD));
@@ -287,17 +289,23 @@ module tbx_track_formal
       p_state_follows : assert (!(dut.mark_q[3].valid && dut.mark_q[3].pair == watch_pair)
           || state_slot == watch_slot);
       p_pipe_follows : assert (pipe_follows == '1);
+      p_window_count : assert (dut.window_q.count == drained_count);
+      p_decided_free : assert (!(dut.window_q.decided && ((drain.valid && !drain.first)
+          || dut.lead_q != '0)) || !dut.lockout_q);
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n) begin
+      p_request_alone : assert (!status.request || (!flight && !ctl.hold));
+      p_in_flight_status : assert (!status.in_flight || flight);
+      p_lockout_in_flight : assert (dut.lockout_q == flight);
+      p_lockout_count : assert (!flight || dut.landing_count_q == c_star);
       if (last_valid) begin
         p_applied_at_landing : assert (applied == last_applied
             || (last_clears && applied == '0) || (last_lands && applied == last_decided));
       end
-      p_decided_free : assert (!(dut.window_q.decided && ((drain.valid && !drain.first)
-          || dut.lead_q != '0)) || !dut.lockout_q);
-      p_request_alone : assert (!status.request || (!flight && !ctl.hold));
-      p_in_flight_status : assert (!status.in_flight || flight);
-      p_lockout_in_flight : assert (dut.lockout_q == flight);
-      p_window_count : assert (dut.window_q.count == drained_count);
-      p_lockout_count : assert (!flight || dut.landing_count_q == c_star);
     end
   end
 
