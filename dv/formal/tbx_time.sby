@@ -3,7 +3,8 @@
 [tasks]
 prove: default
 cancel: default
-landings: default
+# One landing per completed tracking pass, which PDR does not close within the limit
+landings
 
 [options]
 mode prove
