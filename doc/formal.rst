@@ -1,7 +1,7 @@
 Formal verification
 ===================
 
-Six units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write, the gate on window starts, and the PPS qualifier's recovery from a missing pulse and its expected time after a counter load. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation.
+Seven units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write, the gate on window starts, the PPS qualifier's recovery from a missing pulse and its expected time after a counter load, and the tracking-change protocol of the change control, the sequencer and the loop. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation.
 
 A property that needs a choice, such as the descriptor or beat to follow, takes it from a free harness input, so the proof covers every choice. A proof is unbounded when PDR or k-induction closes it. Otherwise it is a bounded model check from reset, and the depth in cycles is given in the ``.sby`` file and in the tables below.
 
@@ -10,9 +10,9 @@ Running the proofs
 
 ``make formal`` runs the proofs with SymbiYosys, half as many at a time as the machine has cores (``FORMAL_JOBS``). Each proof has its work folder in ``build/formal/<unit>_<task>`` and its log in ``build/formal/<unit>_<task>.log``. The target prints a line as each proof starts and ends and closes with ``formal: N passed, M failed``. It fails when a proof fails, ends undecided or runs past its limit of 240 s, which you can change with ``FORMAL_LIMIT``. A failed proof leaves its trace in ``engine_0/trace.vcd`` of the work folder, and a failed induction step leaves ``trace_induct.vcd``.
 
-``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod`` and ``tbx_pkt`` with the checkers of the units that they contain, and thirteen top-level cases at 64 tones with every checker bound. Two of the cases (``track_mode_cycle`` and ``track_commit_cancel``) run the tracking loop, so the frame builder's checker sees frames of both record formats and a change of format between frames. A failed assertion fails the run, as in ``make test``.
+``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod``, ``tbx_pkt`` and ``tbx_track`` with the checkers of the units that they contain, and fifteen top-level cases at 64 tones with every checker bound. Four of the cases (``track_mode_cycle``, ``track_commit_cancel``, ``track_commit_at_landing`` and ``track_return_at_request``) run the tracking loop, so the frame builder's checker sees frames of both record formats and a change of format between frames, and the protocol checkers see tracking changes land and be cancelled by a commit or a return to OFF. A failed assertion fails the run, as in ``make test``.
 
-Three tasks are left out of ``make formal``. You run each with ``sby -f dv/formal/<unit>.sby <task>``.
+Four tasks are left out of ``make formal``. You run each with ``sby -f dv/formal/<unit>.sby <task>``.
 
 .. list-table::
    :header-rows: 1
@@ -29,8 +29,11 @@ Three tasks are left out of ``make formal``. You run each with ``sby -f dv/forma
    * - ``tbx_pkt stream_any``
      - the stream properties with the record format free
      - passes, but takes longer than the limit (see Not proved)
+   * - ``tbx_time landings``
+     - one tracking landing for each completed tracking pass
+     - undecided within the limit (see Not proved)
 
-The proofs closest to the limit are listed below, each run alone on the 8-core machine while other jobs kept a load of 3 to 5. Every other proof takes under 20 s. Under a heavier load the times grow. The stream task took 197 s at a load of 15.
+The proofs closest to the limit are listed below, each run alone on the 8-core machine while other jobs kept a load of 3 to 5. Every other proof takes under 50 s. Under a heavier load the times grow. The stream task took 197 s at a load of 15.
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +211,65 @@ In the column of formats, "0 and 1" means that the format bit of each frame's he
 
 In simulation the frame bound is checked for a frame whose take finds ``tready`` high, as long as it stays high. The FIFO and frame-store order is checked there for every entry and every beat against a reference copy.
 
+.. list-table:: Tracking-change protocol (change control at 16 tones and 8 for the pass time, sequencer, loop at 8 tones)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Unit and task
+     - Proof
+     - Time
+   * - ``one_change``, ``pass_alone``, ``no_pass_over_host``
+     - no tracking change is in flight beside a host change or a return to OFF, and a tracking pass starts only while no change is pending, cancelled in that cycle or in flight, and no other pass runs or waits to land
+     - ``tbx_regs protocol``
+     - unbounded (PDR)
+     - 34 s
+   * - ``request_alone``, ``in_flight_status``
+     - the loop asks for a tracking pass only while no change of its own is in flight and no host change or return to OFF is pending, and ``TRACK_STATUS`` bit 1 is set only while a change is in flight
+     - ``tbx_track``
+     - unbounded (k-induction, depth 4)
+     - 7 s
+   * - ``no_track_word_after_cancel``, ``word_after_read``
+     - after a commit or a return to OFF in cycle t0, no word read by a tracking pass leaves the staging pass after t0, and every staging word leaves exactly 26 cycles after its read
+     - ``tbx_regs protocol``
+     - unbounded (PDR)
+     - 34 s
+   * - ``no_landing_after_cancel``
+     - after a cancel in channel sample m, no tracking landing happens at a start from m + 4 on, or at any start after a counter load, until a new tracking change is handed over after the host landing
+     - ``tbx_time cancel``
+     - unbounded (PDR)
+     - 17 s
+   * - ``lockout_in_flight``, ``lockout_count``
+     - the lockout equals a reference of the change in flight. It is set by the request with c* = K + 1 of the requesting window and ends exactly when the loop takes the first window, drained or discarded, that has the count c* or the clear tag.
+     - ``tbx_track``
+     - unbounded (k-induction, depth 4)
+     - 7 s
+   * - ``pass_time``
+     - a tracking pass that is not cancelled completes within T + 41 cycles of its request (49 at 8 tones)
+     - ``tbx_regs pass``, 8 tones
+     - unbounded (PDR)
+     - 134 s
+   * - ``applied_at_landing``
+     - p_t of a free, fixed tone, as stored and read as zero before its first write, changes only in the cycle after the loop takes a window that lands the change, where it takes a_t, or a clearing window, where it becomes zero
+     - ``tbx_track``
+     - unbounded (k-induction, depth 4)
+     - 7 s
+   * - ``cancel_with_track``, ``track_after_cancel``, ``ready_after_cancel``, ``change_kind``
+     - the change control sends a cancel only with a tracking change, hands on no tracking change from a cancel to the host landing, drops ``change_ready`` in the cycle after a cancel and never sends a change of both kinds. The sequencer proof assumes these four.
+     - ``tbx_regs protocol``
+     - unbounded (PDR)
+     - 34 s
+
+The times are those of the last full ``make formal`` run, with four proofs at a time at a machine load of about 20 to 25 on the 8 cores. Run alone, the pass time took 44 s, and at 16 tones it took 148 s in a full run. The change control is proved inside the register file, which issues its commits and returns to OFF, with the loop and the sequencer free. The sequencer proof is the same harness as its other task, because the sequencer does not depend on the tone count. The loop proof cuts the estimator's outputs (the decided offset, the estimate, the run and the three event flags), so they are free and the proof holds for every decision. The p_t of a tone is read from the state bank itself. The k-induction of the loop needs twelve helper properties, which are proved with the others: the drain, its markers and the request countdown keep their places, the value read for the watched tone equals the stored p_t at every stage up to the write-back, and the loop is not locked out between the take of a decided window and its request.
+
+The lockout ends within T + 4N + 119 cycles of the request while the engine runs, with no stop, no counter load and no cancel. That is 5,239 cycles at 1,024 tones and N = 1,024. The bound is composed of three steps, and only the first and the last are proved.
+
+1. The tracking pass completes by t_r + T + 41 (``pass_time``).
+2. The sequencer lands the change at the first window start s at or after the decision index m + 4 of that cycle, where m is its channel sample. Windows start every N channel samples while the engine runs, so s is at most m + N + 3. The window that starts at s has the count c*, since only one change is in flight.
+3. The loop takes that window at the first cycle of channel sample s + N + 36 when it is drained, or earlier when it is discarded, and the lockout ends there (``lockout_in_flight``).
+
+The take therefore comes by cycle 2(m + 2N + 39), which is at most t_r + T + 41 + 4N + 78. A stop, a counter load or a cancel ends the lockout by the rules that the datapath chapter gives under Tracking pass and landing. A change whose landing is due at a stop boundary lands at the next start, a restart or PPS start lands it at the first presented start, and a cancel ends it at the clearing window of the commit or the return to OFF, which lands by the same steps, so within T + 4N + 119 cycles of the cancel.
+
 Environment
 -----------
 
@@ -233,6 +295,35 @@ Every harness holds reset in the first cycle and releases it for good. The other
 
 The demodulator windows are far shorter than ``N_MIN``, so every legal length is covered. The data inputs of the demodulator are tied to zero because no property reads them. The descriptor FIFO carries a 2-bit tag and the first bit in place of a full descriptor, which it never looks into. The frame-store order check compares the low byte of each beat, because every bit takes the same path and the CRC in the top bits only slows the solver.
 
+The protocol proofs add the following assumptions. Each one is a rule of a neighbouring unit, and the last column gives where it is checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumed
+     - Checked by
+   * - ``tbx_regs protocol``, ``tbx_regs pass``
+     - a tracking pass is asked for only while ``track_on`` is set. The loop asks only for a drained window with the loop on, which it measured at c_d in RUN with no return to OFF pending, and a return written after c_d is still pending at t_r because its pass takes T + 41 cycles, longer than the T/2 + 24 from c_d to t_r.
+     - ``a_request_loop_on`` in simulation
+   * - ``tbx_regs protocol``, ``tbx_regs pass``
+     - ``track_on`` falls only in the cycle after a host landing with the return to OFF pending, because only the return's landing turns the loop off
+     - ``a_loop_off_at_return`` in simulation, and the assertion of the same name inside ``tbx_time``
+   * - ``tbx_time cancel``
+     - a cancel only with a tracking change, no tracking change from a cancel to the host landing, ``change_ready`` low in the cycle after a cancel, never a change that is both a tracking change and the return to OFF
+     - ``tbx_regs protocol`` (``cancel_with_track``, ``track_after_cancel``, ``ready_after_cancel``, ``change_kind``) and the same checkers in simulation
+   * - ``tbx_track``
+     - drains as the dump registers hand them over: announced 4 cycles ahead, T/2 pairs without a gap, the tags held. The next drain is announced no earlier than T + 29 cycles after the last pair (37 at 8 tones), past t_r and the reads of a tracking pass, which is far less than the N channel samples between finishes.
+     - the loop's own drain assertions, and ``a_drains_apart`` in simulation
+   * - ``tbx_track``
+     - a discard only outside a drain and its busy span, reads of a tracking pass only in the T cycles after a request, tone numbers below T
+     - the loop's assertions ``a_discard_outside_drain`` and ``a_pass_after_request``
+   * - ``tbx_track``
+     - the mode, the settings, ``hold``, ``cancel``, the region accesses, the accumulator data and the window tags free, the watched tone fixed
+     - none needed
+
+A tracking pass that the loop asks for must start unless a commit or a return to OFF cancels it in that cycle, or the loop would wait for a landing that never comes. The register-file proof leaves the loop free, and the unit testbench of ``tbx_regs`` asks for passes while a host change is pending on purpose, so this rule (``a_request_taken``) is checked only in the top-level cases of ``make formal-sva``.
+
 Tracking additions
 ------------------
 
@@ -243,14 +334,49 @@ The proofs were brought up to the tracking loop as follows.
 - The register file's proofs cover the region hand-off, the tracking passes and their cancel, and the tracking page under a rejected write, as its table gives.
 - The result hand-off harness returns the drained pairs to the demodulator through a pass-through of ``LAT_TRACK`` (4) cycles, the latency of the loop as built.
 - The sequencer harness leaves the new requests (``change_track``, ``change_off``, ``change_cancel`` and ``track_on_next``) free, and its four properties hold with them.
+- The tracking-change protocol has the proofs of the table above, in the change control, the sequencer and the loop.
 
 The following parts of the loop have no proof.
 
-- The tracking-change protocol: the request, the tracking pass, the landing at a window start with the count K, the cancel by a commit or the return to OFF, and the lockout. The sequencer's rules for it are concurrent assertions inside ``tbx_time`` (for example ``a_count_at_track_landing``, ``a_no_track_landing_after_cancel`` and ``a_loop_off_at_return``), which run in simulation only.
-- ``tbx_track`` and ``tbx_track_tone``: measurement, decisions, clearing and the per-tone memory. They are checked by their unit testbench and the top-level cases against the model.
-- The loop state, the count K and the tracking landing in ``tbx_time``. The sequencer harness does not look at them.
+- The sequencer's landing of a completed tracking pass at the first window start at or after its decision index, and the count K that the landing gives. The rules are concurrent assertions inside ``tbx_time`` (for example ``a_count_at_track_landing`` and ``a_track_land_keeps_epoch``), which run in simulation only.
+- That each completed tracking pass lands at most once (``one_landing_per_change``). Task ``tbx_time landings`` did not converge within the limit with PDR, and the property is checked only in simulation by ``a_one_landing_per_change``.
+- The loop's measurement and decisions in ``tbx_track_tone``. The loop proof cuts them, and they are checked by the unit testbench and the top-level cases against the model.
 - The contents of a format 1 record (the offset, the zero byte and the retune bit), which are data like the rest of the frame.
 - The tracking tags of a descriptor. The FIFO proof carries a 2-bit tag in place of the descriptor, which covers the tags only because the FIFO never looks into them.
+
+Deliberate test faults
+----------------------
+
+Each protocol property was shown to fail on a copy of the RTL with one planted fault. The product RTL was never changed. The copy holds the whole tree with the one line edited, and the proof and the checker were run there with the same commands. A k-induction proof that only fails its induction step does not show a real failure, so for those faults a bounded check of the same harness (``mode bmc``, depth 70) was run as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Simulation
+   * - ``tbx_change``: the tracking pass starts while a host change is pending (``!pending`` dropped from ``track_start``)
+     - ``tbx_regs protocol`` fails ``no_pass_over_host`` and ``pass_alone`` at step 17
+     - unit ``regs``: ``a_no_pass_over_host``, ``a_pass_alone`` and ``a_one_change`` fail
+   * - ``tbx_track``: the loop asks for a pass while a change is pending (``!ctl.hold`` dropped from ``request``)
+     - ``tbx_track``: the induction step fails at ``request_alone``, and the bounded check fails it at step 34
+     - unit ``track``: ``a_request_alone`` fails
+   * - ``tbx_stage``: a start no longer flushes the divider (``req.cancel || req.start`` made ``req.cancel && !req.start``)
+     - ``tbx_regs protocol`` fails ``no_track_word_after_cancel`` at step 44
+     - case ``track_commit_cancel``: ``a_no_track_word_after_cancel`` fails
+   * - ``tbx_time``: a cancel no longer cuts the planned landing (``plan_cut`` tied to 0)
+     - ``tbx_time cancel`` with PDR stays undecided for 300 s. A bounded check of the same harness to 140 cycles fails ``no_landing_after_cancel`` at step 129, at the first start after reset.
+     - case ``track_commit_cancel``: ``a_no_landing_after_cancel`` fails
+   * - ``tbx_track``: a clearing window no longer ends the lockout (``!taken_clear`` dropped from ``lockout_kept``)
+     - ``tbx_track``: the induction step fails at ``lockout_in_flight``, and the bounded check fails it at step 36
+     - unit ``track``: ``a_lockout_in_flight`` fails
+   * - ``tbx_stage``: the pass is one cycle longer (``PASS_CYCLES`` one more than T + ``STAGE_PIPE``)
+     - ``tbx_regs pass`` fails ``pass_time`` at step 58
+     - case ``track_mode_cycle``: ``a_pass_time`` fails. The register testbench stops earlier on its own check of the pass length.
+   * - ``tbx_track``: the write-back puts a_t into slot 1 whatever the select bit (``slot[1]`` tied to ``decided_14``)
+     - ``tbx_track``: the induction step fails at ``applied_at_landing``. A landing followed by a write-back of the tone needs about 130 cycles, and the bounded check to 70 cycles passes.
+     - unit ``track``: ``a_applied_at_landing`` fails
+
 
 Not proved
 ----------
@@ -262,6 +388,9 @@ Not proved
 - The result hand-off is proved only to 300 cycles, which hold the first window from its start to the end of its read and the finish of the second. A PDR run of the same harness proved every depth in 483 s, beyond the time limit.
 - The PPS proof runs at a width of 2 only. You can run it at another width by adding ``-G WIDTH=<w>`` to the ``read_slang`` line of ``dv/formal/tbx_pps.sby``, and widths 0, 1 and 3 pass to the same depth.
 - The load three cycles after the start pulse's decision, which places a pulse one period after the start pulse on the expected time, is checked only in simulation, by the assertions ``a_load_after_take`` of ``tbx_time`` and ``a_load_after_pulse`` of ``tbx_pps``.
+- The lockout bound of T + 4N + 119 cycles is composed from two proofs and the sequencer's and demodulators' timing rules, and is not proved as one property. The loop proof and the pass time run at 8 tones and the rest of the change control's proof at 16. The loop's logic depends on the tone count only through the pair counter and the bank addresses.
+- The proof that no tracking landing follows a cancel takes the change control's hand-over as assumptions. These are proved in ``tbx_regs protocol``, but the two proofs are not run as one.
+- The rule that every request of the loop starts a pass or meets a cancel in that cycle (``a_request_taken``) is checked only in the top-level cases.
 - The limit of three descriptors in flight between the sequencer and the demodulators is not proved. It depends on the reference delay in ``tbx_tone``, which is outside these harnesses, and is checked in simulation by the overflow assertion of ``tbx_desc_fifo``.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - The 1,024-tone build, data values (accumulator sums, CRC, frame contents) and reset in mid-operation are not covered by the proofs. The concurrent checkers see the 1,024-tone build in the unit testbenches of ``tbx_regs`` and ``tbx_pkt``, and a reset in mid-traffic in the case ``reset_mid_traffic``.
