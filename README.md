@@ -69,7 +69,7 @@ make lint test elab coverage formal mutants
 | `test` | the model's own tests, every unit testbench, every top-level case at 64 tones (closed-loop tracking cases through a resonator plant in the converter model among them), the two-chip PPS test with and without the loop, the glitch target, 13 cases from a random start on two seeds, and the output-path (both record formats), sweep, closed-loop and noise-floor cases at 1,024 tones, several at a time |
 | `elab` | synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `coverage` | the same testbenches built with Verilator coverage, checked for 90% of RTL lines and branches and every cover point |
-| `formal` | SymbiYosys proofs of the FIFOs, hand-offs, sequencer and PPS qualifier (`doc/formal.rst`) |
+| `formal` | SymbiYosys proofs of the FIFOs, hand-offs, sequencer, PPS qualifier and tracking-change protocol (`doc/formal.rst`) |
 | `mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test |
 
 The file lists are `rtl/tbx.f` (1,024 tones) and `rtl/tbx_small.f` (64 tones). The tools that run each step, and their versions, are listed in `tools/README.rst`.
@@ -92,7 +92,7 @@ Every figure below names the make target that measured it. The simulation, cover
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
 | RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values (107 runs) | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 13 of 13 pass, the longest (the frame builder's stream proof, record format 0) in 191 s and the demodulator's in 168 s, in the CI run |  `make formal` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 17 proofs with the tracking-change protocol's four. In the last full run (494 s), at a machine load of about 20 to 25 on 8 cores, 13 passed and four older proofs (`tbx_pps prove`, `tbx_pkt stream`, `tbx_pkt order`, `tbx_demod`) ran past the limit. The protocol proofs took 7 s to 134 s. In the CI run before the protocol proofs, 13 of 13 passed |  `make formal` |
 | Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 169 faults (83 new on the lines of the tracking loop): 144 caught, 23 proved equivalent, 2 waived (M10, M22), 0 survived; the proofs of the new rows were run one by one with `scripts/prove_mutant.py`, and `make mutant-proofs`, which reruns all 23, was not run on the tracked design | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds, tracked design | 450 MHz with no negative slack in the timing report | met: 1,024 tones +35.5 ps, 64 tones +2.9 ps | `make synth` |
 | Layout of `tbx_track` at 64 tones, WC and BC, tracked design | every net routed, no router DRC violation, no negative setup or hold slack | met: 49,983 cells, every net routed, no DRC violation; setup +498.3 ps (WC), hold +4.1 ps (BC) | `make pnr-tbx_track` |
@@ -104,7 +104,7 @@ Every figure below names the make target that measured it. The simulation, cover
 
 - The tracked design has been laid out only for `tbx_track`. The layouts of the other changed units (`tbx_demod`, `tbx_qmon`, `tbx_pkt`, `tbx_regs`, `tbx_time`, `tbx_tone`), the joined timing, the equivalence checks and the gate-level runs have not been rerun since release 1.0, and the gate-level case runs with the loop off.
 - The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file, and the routed `tbx_track` keeps only 4.1 ps of hold margin at BC. Joined timing could take more than that.
-- The tracking-change protocol (one change in flight, no tracking landing after a commit's decision index, the end of the lockout, p_t changing only at a landing) has no formal proof. It rests on the assertions of `tbx_track`, `tbx_time` and the register file, run in simulation, and on the cases. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved. The demodulator proof now takes about 193 s and the frame builder's stream proof about 174 s of their 240 s limit on a lightly loaded machine.
+- The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved. The demodulator proof now takes about 193 s and the frame builder's stream proof about 174 s of their 240 s limit on a lightly loaded machine.
 - The model leaves some register reads near a state change unchecked (`EPOCH`, `SWEEP_STATUS` and `TRACK_STATUS` bit 0 within 4 channel samples of a change, and the counters within 100 cycles of a possible event), and it does not model the wait of a table access to the active bank during a tracking pass, so the case generator refuses such a case. These waits are covered only by the register file's unit testbench.
 - The resonator plant can be calibrated only for symmetric or mildly lopsided notches, and a notch 3 bins wide saturates the error about 0.6 bin from resonance, so the closed-loop cases use notches 6 bins wide. No case runs the loop against a badly calibrated eta.
 - After a tracking landing and before the loop takes the first window from it, `TRACK_OFFSET` still shows the old offsets although the lanes already run on the new ones. This follows the specification, but software that reads in that gap sees the applied offset late.
