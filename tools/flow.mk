@@ -17,13 +17,23 @@ EQUIV_TOOL := eqcheck
 # Units of tbx_top, laid out one by one at 64 tones
 PNR_UNITS ?= tbx_reset_sync tbx_qmon tbx_time tbx_csum tbx_adcfe tbx_regs tbx_pkt \
              tbx_tone tbx_demod tbx_track tbx_anly tbx_synth
+PNR_JOBS ?= 2
 PNR_NETLIST := $(abspath $(SYNTH_DIR)/small/tbx_top.v)
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+
+# Run the flow's own make alone, because under a job server it stops every unit after
+# its first stage with no message
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
            OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(FLOW_THREADS) \
            SYNTH_NETLIST_FILES=$(PNR_NETLIST)
 
-.PHONY: synth synth-product synth-small pnr pnr-summary pnr-joined equivalence gate-sim gate-sim-routed
+.PHONY: synth synth-product synth-small pnr pnr-summary pnr-joined equivalence gate-sim gate-case gate-sim-routed
+
+# Fail on a missing or negative worst slack in the timing report
+SYNTH_CHECK = awk '$$1 == "worst" && $$2 == "slack" {found = 1; slack = $$3} \
+  END {if (!found) {print "synth-$(1): FAIL no worst slack in summary.rpt"; exit 1} \
+       if (slack < 0) {print "synth-$(1): FAIL worst slack " slack " ps"; exit 1} \
+       print "synth-$(1): clock met, worst slack " slack " ps"}' $(SYNTH_DIR)/$(1)/summary.rpt
 
 # Synthesize both builds at the slow corner
 synth: synth-product synth-small
@@ -33,18 +43,28 @@ synth-product:
 	THREADS=$(FLOW_THREADS) $(SYNTH_TOOL) tools/synth.tcl $(RTL_F) $(SYNTH_DIR)/product 2>&1 | tee $(SYNTH_DIR)/product/synth.log; \
 	  exit $${PIPESTATUS[0]}
 	@cat $(SYNTH_DIR)/product/summary.rpt
+	@$(call SYNTH_CHECK,product)
 
 synth-small:
 	@mkdir -p $(SYNTH_DIR)/small
 	THREADS=$(FLOW_THREADS) $(SYNTH_TOOL) tools/synth.tcl $(SMALL_F) $(SYNTH_DIR)/small keep stages 2>&1 | tee $(SYNTH_DIR)/small/synth.log; \
 	  exit $${PIPESTATUS[0]}
 	@cat $(SYNTH_DIR)/small/summary.rpt
+	@$(call SYNTH_CHECK,small)
 
 $(PNR_NETLIST):
 	$(MAKE) synth-small
 
-# Lay out every unit, then collect the results
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Lay out every unit, PNR_JOBS at a time and the largest first, then collect the results
+PNR_ORDER = $(filter $(PNR_UNITS),tbx_synth tbx_anly tbx_demod tbx_tone tbx_track tbx_regs tbx_qmon tbx_pkt) \
+            $(filter-out tbx_synth tbx_anly tbx_demod tbx_tone tbx_track tbx_regs tbx_qmon tbx_pkt,$(PNR_UNITS))
+
+pnr: $(PNR_NETLIST)
+	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time with $(FLOW_THREADS) threads each"
+	@start=$$(date +%s); \
+	  printf '%s\n' $(PNR_ORDER) | xargs -P $(PNR_JOBS) -I '{}' $(MAKE) --no-print-directory pnr-'{}'; \
+	  status=$$?; echo "pnr: layout runs ended after $$(( $$(date +%s) - start )) s"; \
+	  if [ $$status -ne 0 ]; then echo "pnr: FAIL at least one unit did not finish its layout"; exit 1; fi
 	@$(MAKE) --no-print-directory pnr-summary
 
 # Start the flow from the gate netlist, skipping its own synthesis
@@ -54,12 +74,17 @@ pnr-%: $(PNR_NETLIST)
 	@mkdir -p $(PNR_DIR)/results/asap7/tbx/$* $(PNR_DIR)/logs/asap7/tbx/$*
 	cp $(PNR_NETLIST) $(PNR_DIR)/results/asap7/tbx/$*/1_2_yosys.v
 	cp syn/constraints.sdc $(PNR_DIR)/results/asap7/tbx/$*/1_2_yosys.sdc
-	$(PNR_FLOW) DESIGN_NAME=$* \
+	@start=$$(date +%s); \
+	  $(PNR_FLOW) DESIGN_NAME=$* \
 	  -o $(PNR_DIR)/results/asap7/tbx/$*/1_2_yosys.v \
 	  -o $(PNR_DIR)/results/asap7/tbx/$*/1_2_yosys.sdc \
 	  $(PNR_DIR)/results/asap7/tbx/$*/6_final.v > $(PNR_DIR)/logs/asap7/tbx/$*/flow.log 2>&1 \
-	  || { tail -30 $(PNR_DIR)/logs/asap7/tbx/$*/flow.log; exit 1; }
-	@echo "pnr: $* routed"
+	  || { tail -30 $(PNR_DIR)/logs/asap7/tbx/$*/flow.log; echo "pnr: FAIL $* (log $(PNR_DIR)/logs/asap7/tbx/$*/flow.log)"; exit 1; }; \
+	  for file in results/asap7/tbx/$*/6_final.v results/asap7/tbx/$*/6_final.spef \
+	              reports/asap7/tbx/$*/6_nets.rpt logs/asap7/tbx/$*/6_report.json; do \
+	    if [ ! -s $(PNR_DIR)/$$file ]; then echo "pnr: FAIL $* stopped early, no $$file"; exit 1; fi; \
+	  done; \
+	  echo "pnr: $* routed in $$(( $$(date +%s) - start )) s"
 
 pnr-summary:
 	@$(PYTHON) scripts/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) --netlist $(PNR_NETLIST) | tee $(PNR_DIR)/summary.txt; \
@@ -69,7 +94,7 @@ pnr-summary:
 ROUTED_NETLIST := $(PNR_DIR)/tbx_top_routed.v
 ROUTED_UNITS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/results/asap7/tbx/$(unit)/6_final.v)
 
-$(ROUTED_NETLIST): $(ROUTED_UNITS)
+$(ROUTED_NETLIST): $(PNR_NETLIST) $(ROUTED_UNITS)
 	awk '/^module tbx_top\(/,/^endmodule/' $(PNR_NETLIST) > $@
 	cat $(ROUTED_UNITS) >> $@
 
@@ -92,24 +117,41 @@ pnr-joined: $(ROUTED_NETLIST)
 	  echo "pnr-joined: the timing run stopped early"; exit 1; }
 	@$(PYTHON) scripts/joined_summary.py $(JOINED_DIR) | tee $(JOINED_DIR)/summary.txt; exit $${PIPESTATUS[0]}
 
-# Gate-level run of one top-level case, from unknown register values
-GATE_CASE ?= loopback_basic
+# Gate-level runs of top-level cases, from unknown register values
+GATE_CASES ?= loopback_basic track_mode_cycle
 GATE_NETLIST ?= $(PNR_NETLIST)
 GATE_RUN ?= synth
 GATE_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 
 # The testbench sets CFG on tbx_top, so the netlist's top takes a parameter that it ignores.
-# The netlist has no internal record stream, so the testbench's probe of it is left out.
+# Run every case even when one fails, then fail if any did.
 gate-sim: $(GATE_NETLIST)
-	@mkdir -p $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)
-	@echo "gate-sim: $(GATE_CASE) on $(GATE_NETLIST)"
+	@mkdir -p $(GATE_DIR)/$(GATE_RUN)
+	@echo "gate-sim: $(GATE_CASES) on $(GATE_NETLIST)"
 	sed 's/^module tbx_top(/module tbx_top #(parameter CFG = 0) (/' $(GATE_NETLIST) > $(GATE_DIR)/$(GATE_RUN)/tbx_top.v
+	@failed=""; for case in $(GATE_CASES); do \
+	  $(MAKE) --no-print-directory gate-case GATE_CASE=$$case GATE_RUN=$(GATE_RUN) || failed="$$failed $$case"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate-sim: FAIL on the $(GATE_RUN) netlist:$$failed"; exit 1; fi; \
+	echo "gate-sim: $(words $(GATE_CASES)) cases pass on the $(GATE_RUN) netlist"
+
+# The netlist has no internal record stream, so the testbench's probe of it is left out.
+# The unknown-output check only reports, so its count is read from the log.
+gate-case:
+	@mkdir -p $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)
+	@echo "gate-sim: $(GATE_CASE) on the $(GATE_RUN) netlist"
 	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(GATE_CASE).json --out $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)
-	$(SIM) --threads $(FLOW_THREADS) --seed $(SEED) -nospecify +define+TBX_SMALL +define+TB_NO_RECORD_PROBE \
+	@start=$$(date +%s); \
+	  $(SIM) --threads $(FLOW_THREADS) --seed $(SEED) -nospecify +define+TBX_SMALL +define+TB_NO_RECORD_PROBE \
 	  rtl/tbx_pkg.sv rtl/tbx_proto_pkg.sv $(GATE_DIR)/$(GATE_RUN)/tbx_top.v $(GATE_CELLS) \
 	  -f $(MACROS_F) -f $(TB_F) dv/gate/tb_known_outputs.sv \
-	  --top tb_top +case=$(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE) 2>&1 | tee $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)/sim.log; \
-	  exit $${PIPESTATUS[0]}
+	  --top tb_top +case=$(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE) > $(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)/sim.log 2>&1; \
+	  status=$$?; log=$(GATE_DIR)/$(GATE_RUN)/$(GATE_CASE)/sim.log; tail -12 $$log; \
+	  echo "gate-sim: $(GATE_CASE) ran for $$(( $$(date +%s) - start )) s"; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS tb_top $(GATE_CASE)$$' $$log; then \
+	    echo "gate-sim: FAIL $(GATE_CASE), no pass line or exit $$status ($$log)"; exit 1; fi; \
+	  if ! grep -Eq '^tb_known_outputs: 0 of [1-9][0-9]* cycles with an unknown control output$$' $$log; then \
+	    echo "gate-sim: FAIL $(GATE_CASE), control outputs unknown or not checked ($$log)"; exit 1; fi
 
 gate-sim-routed: $(ROUTED_NETLIST)
 	$(MAKE) --no-print-directory gate-sim GATE_NETLIST=$(ROUTED_NETLIST) GATE_RUN=routed
@@ -169,6 +211,10 @@ equivalence-run:
 	  "budget_wall_s: 3600" \
 	  "report_json: report.json" \
 	  "log_file: eqcheck.log" > $(EQUIV_DIR)/$(EQUIV_RUN)/job.yaml
-	cd $(EQUIV_DIR)/$(EQUIV_RUN) && $(EQUIV_TOOL) --config job.yaml 2>&1 | tee run.log; exit $${PIPESTATUS[0]}
+	@start=$$(date +%s); cd $(EQUIV_DIR)/$(EQUIV_RUN) && $(EQUIV_TOOL) --config job.yaml > run.log 2>&1; \
+	  status=$$?; grep -E '(Verdict|Found difference):' run.log; \
+	  echo "eqcheck: $(EQUIV_RUN) ran for $$(( $$(date +%s) - start )) s"; \
+	  if [ $$status -ne 0 ] || ! grep -q 'Verdict: EQUIVALENT (exit 0)' run.log; then \
+	    tail -20 run.log; echo "equivalence-$(EQUIV_RUN): FAIL, exit $$status ($(EQUIV_DIR)/$(EQUIV_RUN)/run.log)"; exit 1; fi
 
 .DEFAULT_GOAL := $(flow_default_goal)
