@@ -42,5 +42,12 @@ ifeq ($(DESIGN_NAME),tbx_synth)
 export HOLD_SLACK_MARGIN = 30
 endif
 
+# Repair hold in tbx_adcfe to 10 ps, because routing took the last few picoseconds from
+# paths out of its configuration registers that met hold after global routing, and the
+# routed unit missed hold at BC by 1.4 ps with a margin of 0
+ifeq ($(DESIGN_NAME),tbx_adcfe)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Slack per corner and routed nets
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))report_corners.tcl
