@@ -3,12 +3,13 @@
 
 import argparse
 import concurrent.futures
-import os
 import pathlib
 import shutil
 import subprocess
 import sys
 import time
+
+from scheduling import JobSlots, default_jobs, load_durations, slowest_first
 
 COPIED = ["rtl", "dv", "scripts", "tools", "Makefile"]
 LOG_LIMIT = 4 << 20
@@ -107,8 +108,9 @@ def main():
     parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/mutants"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="mutants run at once")
+    parser.add_argument("--jobs", type=int, default=default_jobs(), help="most mutants run at once")
+    parser.add_argument("--durations", type=pathlib.Path, default=pathlib.Path("build/logs/durations.tsv"),
+                        help="seconds per test target from an earlier test run, to start the slowest first")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -120,10 +122,19 @@ def main():
     killed = survived = unbuilt = waived = equivalent = 0
     problems = []
 
+    # Start the mutants of the slowest tests first
+    durations = load_durations(args.durations)
+    for target in {row["test"] for row in rows if row["test"].startswith("cases-")}:
+        group = [seconds for name, seconds in durations.items() if name.startswith(f"case-{target[6:]}_")]
+        if group:
+            durations[target] = sum(group)
+    rows = slowest_first(rows, durations, key=lambda row: row["test"])
+    slots = JobSlots()
+
     # Run the mutants side by side and report each as it ends
-    print(f"running {len(rows)} mutants, {args.jobs} at a time", flush=True)
+    print(f"running {len(rows)} mutants, at most {args.jobs} at a time", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = {pool.submit(try_mutant, root, row, args.work, args.timeout): row for row in rows}
+        runs = {pool.submit(slots.run, try_mutant, root, row, args.work, args.timeout): row for row in rows}
         for done in concurrent.futures.as_completed(runs):
             row = runs[done]
             outcome, seconds, log = done.result()

@@ -3,12 +3,13 @@
 
 import argparse
 import concurrent.futures
-import os
 import pathlib
 import re
 import subprocess
 import sys
 import time
+
+from scheduling import JobSlots, default_jobs, load_durations, save_durations, slowest_first
 
 
 def load_known(path):
@@ -54,8 +55,8 @@ def main():
     parser.add_argument("--known", type=pathlib.Path, help="known issues: 'target: reason' per line")
     parser.add_argument("--logs", type=pathlib.Path, default=pathlib.Path("build/logs"))
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per target")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="targets run at once")
+    parser.add_argument("--jobs", type=int, default=default_jobs(),
+                        help="most targets run at once")
     parser.add_argument("targets", nargs="+")
     args = parser.parse_args()
 
@@ -65,13 +66,20 @@ def main():
     passed = failed = expected = 0
     failures = []
 
+    # Start the slowest targets first
+    record = args.logs / "durations.tsv"
+    order = slowest_first(args.targets, load_durations(record))
+    slots = JobSlots()
+    seconds_taken = {}
+
     # Run the targets side by side and report each as it ends
-    print(f"running {len(args.targets)} targets, {args.jobs} at a time", flush=True)
+    print(f"running {len(args.targets)} targets, at most {args.jobs} at a time", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = {pool.submit(run_target, target, args.logs, args.timeout): target for target in args.targets}
+        runs = {pool.submit(slots.run, run_target, target, args.logs, args.timeout): target for target in order}
         for index, done in enumerate(concurrent.futures.as_completed(runs), 1):
             target = runs[done]
             ok, why, seconds, log = done.result()
+            seconds_taken[target] = seconds
             print(f"[{index}/{len(args.targets)}] {target}", flush=True)
 
             if ok and target in known:
@@ -91,6 +99,7 @@ def main():
                 failures.append(target)
             sys.stdout.flush()
 
+    save_durations(record, seconds_taken)
     print(f"known issues that failed as listed: {expected}")
     if failures:
         print("failed: " + " ".join(failures))
