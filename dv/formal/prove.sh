@@ -6,27 +6,37 @@ set -u
 build=${FORMAL_BUILD:-build/formal}
 limit=${FORMAL_LIMIT:-240}
 
-# Unit and task of each proof
+# Unit and task of each proof, the longest first
 proofs=(
+  "tbx_demod"
+  "tbx_pkt stream"
+  "tbx_pkt order"
+  "tbx_pps prove"
+  "tbx_pkt bound"
+  "tbx_pkt reach"
   "tbx_desc_fifo"
   "tbx_time"
-  "tbx_pps prove"
   "tbx_pps reach"
   "tbx_regs handshake"
   "tbx_regs rejected"
   "tbx_regs wait"
   "tbx_pkt held"
-  "tbx_pkt bound"
-  "tbx_pkt stream"
-  "tbx_pkt order"
-  "tbx_pkt reach"
-  "tbx_demod"
 )
 
 mkdir -p "$build"
-jobs_max=${FORMAL_JOBS:-$(( $(nproc) / 2 ))}
-[ "$jobs_max" -ge 1 ] || jobs_max=1
 begin=$(date +%s)
+
+# Take job slots from a calling make's job server where there is one
+server=""
+fifo=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<< "${MAKEFLAGS:-}")
+if [ -n "$fifo" ] && [ -p "$fifo" ]; then
+  exec {server}<>"$fifo"
+  jobs_max=${FORMAL_JOBS:-${#proofs[@]}}
+else
+  jobs_max=${FORMAL_JOBS:-$(( $(nproc) / 2 ))}
+fi
+[ "$jobs_max" -ge 1 ] || jobs_max=1
+tokens=()
 
 # Run one proof and leave its verdict beside its log
 prove_one() {
@@ -59,15 +69,43 @@ prove_one() {
   fi
 }
 
+# Hold one token fewer than the proofs that run, because this script holds a slot of its own
+return_tokens() {
+  local running
+  running=$(jobs -rp | wc -l)
+  while [ "${#tokens[@]}" -gt 0 ] && [ "${#tokens[@]}" -ge "$running" ]; do
+    printf '%s' "${tokens[-1]}" >&"$server"
+    unset 'tokens[-1]'
+  done
+}
+
+# Wait for a token before a proof starts beside the running ones. The read gives up every second
+# to give back the tokens of proofs that ended meanwhile, which another job may be waiting for.
+take_token() {
+  local token
+  while [ "$(jobs -rp | wc -l)" -gt "${#tokens[@]}" ]; do
+    if IFS= read -r -N 1 -t 1 -u "$server" token; then
+      tokens+=("$token")
+    else
+      return_tokens
+    fi
+  done
+}
+
 # Run the proofs side by side
-echo "formal: ${#proofs[@]} proofs, $jobs_max at a time"
+echo "formal: ${#proofs[@]} proofs, at most $jobs_max at a time"
 for proof in "${proofs[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
     wait -n
   done
+  if [ -n "$server" ]; then
+    return_tokens
+    take_token
+  fi
   prove_one "$proof" &
 done
 wait
+[ -z "$server" ] || return_tokens
 
 # Count the verdicts, a missing one as a failure
 passed=0
