@@ -16,7 +16,8 @@ $(STAGES):
 	start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -f Makefile $@ > $(CI_LOGS)/$@.log 2>&1 || status=$$?; \
 	wall=$$(( $$(date +%s) - start )); \
-	cpu=$$(times | tail -n 1 | awk '{ total = 0; for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); total += part[1] * 60 + part[2] } printf "%.0f", total }'); \
+	times > $(CI_LOGS)/$@.times; \
+	cpu=$$(awk 'END { for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); total += part[1] * 60 + part[2] } printf "%.0f", total }' $(CI_LOGS)/$@.times); \
 	echo "$@ $$status $$wall $$cpu" > $(CI_LOGS)/$@.result; \
 	if [ $$status -eq 0 ]; then verdict="passed"; else verdict="failed with status $$status"; fi; \
 	{ echo "ci: ---- make $@ ----"; cat $(CI_LOGS)/$@.log; \

@@ -1,12 +1,20 @@
 # Coverage in Verilator
 
 COV_DIR := $(BUILD)/coverage
-COV_THREADS ?= 4
-COV_JOBS ?= 4
+COV_JOBS ?= $(shell nproc)
+COV_GROUPS ?= $(shell nproc)
 COV_MINIMUM ?= 90
-COV_VERILATOR = verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
-	--x-initial unique -j $(COV_THREADS) --build-jobs $(COV_THREADS)
+COV_VERILATOR = verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-fatal \
+	--x-initial unique --verilate-jobs 1 --output-groups $(COV_GROUPS)
 COV_ENV := PYTHONDONTWRITEBYTECODE=1 OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1
+
+# Compile the register testbench at -O1. Its inlined test tasks make about 37 MB of C++ that took
+# about 11 minutes at the default -Os, for a run of a few seconds. The coverage points are Verilator's
+# and do not depend on the compiler's level.
+COV_CXX_OPT_unit-regs := OPT_FAST=-O1
+
+# Start the longest builds and runs first
+COV_FIRST_UNITS := regs demod tone track
 
 # Start every variable from a random value on a fixed seed, not from zero
 COV_SEED ?= 1
@@ -16,18 +24,21 @@ COV_RANDOM = +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
 COV_WIDE = $(basename $(notdir $(shell grep -lE '"tones": *1024\b' dv/tests/cases/*.json)))
 COV_CASES = $(filter-out $(COV_WIDE),$(TOP_CASES))
 COV_SKIPPED = $(filter-out $(COV_CASES) noise_floor%,$(CASES))
-COV_RUNS = $(addprefix cov-case-,$(COV_CASES)) $(addprefix cov-unit-,$(UNITS))
+COV_RUNS = $(addprefix cov-unit-,$(filter $(COV_FIRST_UNITS),$(UNITS))) $(addprefix cov-case-,$(COV_CASES)) \
+	$(addprefix cov-unit-,$(filter-out $(COV_FIRST_UNITS),$(UNITS)))
+
+# Share the job server of a calling make, or start one
+COV_PARALLEL = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(COV_JOBS))
 
 .PHONY: coverage coverage-report cov-build-top
 
-# Build once, run everything, merge and check
+# Build each testbench once, run each test as soon as its build is done, merge and check
 coverage:
 	@echo "coverage: $(words $(COV_CASES)) top-level cases and $(words $(UNITS)) unit tests"
 	@if [ -n "$(COV_SKIPPED)" ]; then echo "coverage: skipping $(COV_SKIPPED), built for 1,024 tones"; fi
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/cases $(COV_DIR)/unit $(COV_DIR)/coverage.* $(COV_DIR)/annotated
 	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
-	@$(MAKE) --no-print-directory -j$(COV_JOBS) cov-build-top $(addprefix cov-build-unit-,$(UNITS))
-	@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(COV_RUNS)
+	+@$(MAKE) --no-print-directory -k $(COV_PARALLEL) $(COV_RUNS)
 	@$(MAKE) --no-print-directory coverage-report
 
 # Merge the runs and check the figures
@@ -43,16 +54,17 @@ coverage-report:
 	$(PYTHON) scripts/coverage_report.py $(COV_DIR)/coverage.dat --minimum $(COV_MINIMUM) --missed
 
 # Build one testbench: name, file arguments, top module
+# The model's C++ is compiled by a make under this one, so that its jobs share the job server.
 define cov_build
 	@mkdir -p $(COV_DIR)/logs $(COV_DIR)/obj/$(1)
 	@echo "coverage: building $(3)"
-	@start=$$SECONDS; \
-	if $(COV_VERILATOR) $(2) --top-module $(3) --Mdir $(COV_DIR)/obj/$(1) -o V$(3) \
-	    > $(COV_DIR)/logs/build-$(1).log 2>&1; then \
+	+@start=$$SECONDS; log=$(COV_DIR)/logs/build-$(1).log; \
+	if $(COV_VERILATOR) $(2) --top-module $(3) --Mdir $(COV_DIR)/obj/$(1) -o V$(3) > $$log 2>&1 \
+	    && $(MAKE) --no-print-directory -C $(COV_DIR)/obj/$(1) -f V$(3).mk $(COV_CXX_OPT_$(1)) >> $$log 2>&1; then \
 	  echo "coverage: built $(3) in $$((SECONDS - start)) s"; \
 	else \
-	  tail -n 20 $(COV_DIR)/logs/build-$(1).log; \
-	  echo "coverage: build of $(3) failed, log $(COV_DIR)/logs/build-$(1).log"; exit 1; \
+	  tail -n 20 $$log; \
+	  echo "coverage: build of $(3) failed, log $$log"; exit 1; \
 	fi
 endef
 
@@ -76,11 +88,11 @@ cov-build-top:
 cov-build-unit-%:
 	$(call cov_build,unit-$*,-f dv/unit/$*/files.f,tb_$*)
 
-cov-case-%:
+cov-case-%: cov-build-top
 	$(call cov_run,case-$*,$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json --out $(COV_DIR)/cases/$*,\
 	  $(COV_DIR)/obj/top/Vtb_top $(COV_RANDOM) +case=$(COV_DIR)/cases/$*)
 
-cov-unit-%:
+cov-unit-%: cov-build-unit-%
 	$(call cov_run,unit-$*,mkdir -p $(COV_DIR)/unit/$* && \
 	  { [ ! -f dv/unit/$*/gen_vectors.py ] || $(PYTHON) dv/unit/$*/gen_vectors.py --out $(COV_DIR)/unit/$*; },\
 	  $(COV_DIR)/obj/unit-$*/Vtb_$* $(COV_RANDOM) +vectors=$(COV_DIR)/unit/$*)
