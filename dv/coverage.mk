@@ -8,10 +8,10 @@ COV_VERILATOR = verilator --cc --exe --main --timing --assert --coverage-line --
 	--x-initial unique --verilate-jobs 1 --output-groups $(COV_GROUPS)
 COV_ENV := PYTHONDONTWRITEBYTECODE=1 OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1
 
-# Compile the register testbench at -O1. Its inlined test tasks make about 37 MB of C++ that took
-# about 11 minutes at the default -Os, for a run of a few seconds. The coverage points are Verilator's
-# and do not depend on the compiler's level.
-COV_CXX_OPT_unit-regs := OPT_FAST=-O1
+# Compile the register testbench's model at -O0. Its test tasks, inlined at every call, give about
+# 37 MB of C++, which took 629 s of CPU to compile at -O1 and 209 s at -O0, for a run of 5 s and
+# 21 s. The coverage points are Verilator's own and the same at every level of the compiler.
+COV_CXX_OPT_unit-regs := OPT_FAST=-O0
 
 # Start the longest builds and runs first
 COV_FIRST_UNITS := regs demod tone track
