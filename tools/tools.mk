@@ -6,10 +6,13 @@ THREADS ?= 2
 # Simulator
 # Poppy keeps each compiled testbench in the cache folder and reuses it while every source and
 # option is unchanged, so the cases of one testbench compile it once. A changed source, such as a
-# mutant's, is compiled anew.
+# mutant's, is compiled anew. Its compiler takes as many threads as it likes unless
+# SIM_BUILD_THREADS caps them.
 SIM := poppy sim
 SIM_CACHE ?= $(BUILD)/sim-cache
-SIM_RUN = $(SIM) --threads $(THREADS) --seed $(SEED) --cache $(SIM_CACHE)
+SIM_BUILD_THREADS ?=
+SIM_RUN = $(SIM) --threads $(THREADS) $(if $(SIM_BUILD_THREADS),--build-threads $(SIM_BUILD_THREADS)) --seed $(SEED) \
+	--cache $(SIM_CACHE)
 SIM_LINT = $(SIM) --lint-only
 SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module tbx_top
 SIM_VERSION := poppy --version
