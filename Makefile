@@ -70,9 +70,14 @@ test:
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
 
+# UNIT_VECTORS names a folder of finished vector sets, one per unit, made by the same generators.
+# The mutant runs use it to generate each set once rather than once a mutant.
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	@if [ -f dv/unit/$*/gen_vectors.py ]; then $(PYTHON) dv/unit/$*/gen_vectors.py --out $(BUILD)/unit/$*; fi
+	@if [ ! -f dv/unit/$*/gen_vectors.py ]; then :; \
+	elif [ -n "$(UNIT_VECTORS)" ] && [ -f "$(UNIT_VECTORS)/$*.done" ]; then \
+	  echo "unit-$*: vectors copied from $(UNIT_VECTORS)/$*"; cp -R "$(UNIT_VECTORS)/$*/." $(BUILD)/unit/$*/; \
+	else $(PYTHON) dv/unit/$*/gen_vectors.py --out $(BUILD)/unit/$*; fi
 	$(SIM_RUN) -f dv/unit/$*/files.f --top tb_$* +vectors=$(BUILD)/unit/$*
 
 case-%:
