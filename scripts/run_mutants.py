@@ -80,7 +80,31 @@ def run(command, cwd, log, timeout):
         return code
 
 
-def try_mutant(root, row, work, timeout):
+def make_vectors(root, unit, folder):
+    """Generate one unit's vectors once for every mutant that runs its testbench."""
+    out = folder / unit
+    if out.exists():
+        shutil.rmtree(out)
+    out.mkdir(parents=True)
+    with (folder / f"{unit}.log").open("w") as log:
+        result = subprocess.run([sys.executable, f"dv/unit/{unit}/gen_vectors.py", "--out", str(out.resolve())],
+                                cwd=root, stdout=log, stderr=subprocess.STDOUT)
+    if result.returncode == 0:
+        (folder / f"{unit}.done").touch()
+
+
+def shared_vectors(root, row):
+    """The unit whose vectors a mutant can share, if any.
+
+    Every generator lies in dv/, so the vectors of a mutant of the RTL are those of the tree.
+    """
+    unit = row["test"][len("unit-"):] if row["test"].startswith("unit-") else None
+    if unit and row["file"].startswith("rtl/") and (root / "dv" / "unit" / unit / "gen_vectors.py").is_file():
+        return unit
+    return None
+
+
+def try_mutant(root, row, work, timeout, variables=()):
     """Apply one mutant to its own copy, build it and run its test."""
     copy = work / row["id"]
     log = work / f"{row['id']}.log"
@@ -93,7 +117,7 @@ def try_mutant(root, row, work, timeout):
     built = run(["make", "--no-print-directory", f"build-{row['test']}"], copy, log, timeout)
     if built != 0:
         return "unbuilt", time.monotonic() - start, log
-    result = run(["make", "--no-print-directory", row["test"]], copy, log, timeout)
+    result = run(["make", "--no-print-directory", row["test"], *variables], copy, log, timeout)
     shutil.rmtree(copy)
     if result is None:
         return "timeout", time.monotonic() - start, log
@@ -129,12 +153,25 @@ def main():
         if group:
             durations[target] = sum(group)
     rows = slowest_first(rows, durations, key=lambda row: row["test"])
-    slots = JobSlots()
+    slots = JobSlots(args.jobs)
+    vectors = args.work / "vectors"
+    units = sorted({unit for unit in (shared_vectors(root, row) for row in rows) if unit})
 
-    # Run the mutants side by side and report each as it ends
-    print(f"running {len(rows)} mutants, at most {args.jobs} at a time", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = {pool.submit(slots.run, try_mutant, root, row, args.work, args.timeout): row for row in rows}
+    def mutant_job(row, ready):
+        """Wait for the unit's shared vectors, then run the mutant in a job slot of its own."""
+        variables = ()
+        if ready is not None:
+            ready.result()
+            if (vectors / f"{shared_vectors(root, row)}.done").is_file():
+                variables = (f"UNIT_VECTORS={vectors.resolve()}",)
+        return slots.run(try_mutant, root, row, args.work, args.timeout, variables)
+
+    # Generate the shared vectors first, then run the mutants side by side and report each as it ends
+    print(f"running {len(rows)} mutants, at most {args.jobs} at a time, with shared vectors of "
+          f"{' '.join(units) or 'no unit'}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(units)) as pool:
+        made = {unit: pool.submit(slots.run, make_vectors, root, unit, vectors) for unit in units}
+        runs = {pool.submit(mutant_job, row, made.get(shared_vectors(root, row))): row for row in rows}
         for done in concurrent.futures.as_completed(runs):
             row = runs[done]
             outcome, seconds, log = done.result()

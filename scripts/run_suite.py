@@ -69,7 +69,7 @@ def main():
     # Start the slowest targets first
     record = args.logs / "durations.tsv"
     order = slowest_first(args.targets, load_durations(record))
-    slots = JobSlots()
+    slots = JobSlots(args.jobs)
     seconds_taken = {}
 
     # Run the targets side by side and report each as it ends

@@ -22,14 +22,14 @@ def default_jobs():
 
 
 class JobSlots:
-    """Hand out one slot per running job.
+    """Hand out one slot per running job, at most jobs at once.
 
-    This process holds one slot of the caller's job server already. Every further job takes a
-    token from the server and gives it back when it ends. Without a job server the thread pool's
-    size alone limits the jobs.
+    Under a calling make's job server this process holds one slot already, and every further job
+    takes a token from the server and gives it back when it ends.
     """
 
-    def __init__(self):
+    def __init__(self, jobs):
+        self.limit = threading.BoundedSemaphore(jobs)
         self.lock = threading.Lock()
         self.own_free = True
         self.fd = None
@@ -58,11 +58,12 @@ class JobSlots:
 
     def run(self, function, *args):
         """Call function(*args) while holding a slot."""
-        token = self.acquire()
-        try:
-            return function(*args)
-        finally:
-            self.release(token)
+        with self.limit:
+            token = self.acquire()
+            try:
+                return function(*args)
+            finally:
+                self.release(token)
 
 
 def load_durations(path):
