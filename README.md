@@ -57,11 +57,13 @@ The user guide is in `doc/` (reStructuredText): `index.rst` (overview), `datapat
 
 ## Building and testing
 
-The test command, which CI runs, is:
+The test command is:
 
 ```
 make lint test elab coverage formal mutants
 ```
+
+CI (`.ci/run`) runs the same six targets side by side under one make job server with a slot per core. The proofs keep half the cores until they end, because each has its own time limit, and then the other targets take over their slots. In CI every simulation runs and compiles on one thread, so a slot is a core. Each target's log is written to `build/ci/`, and CI prints every log as its target ends, then the wall and CPU time of each target. The suites start the slowest targets, tests and proofs first. You can run the same schedule on your machine with `bash .ci/run`.
 
 | Target | What it runs |
 |---|---|
