@@ -900,29 +900,40 @@ Each miter of release 1.0 was run on a copy with a real fault and does not pass 
 Continuous integration
 ----------------------
 
-CI runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` one after the other, each in its own make call. It prints each target's wall time as the target ends and the six times again at the end, and it stops at the first target that fails. The six must finish within half an hour. ``test``, ``formal`` and ``mutants`` run half as many jobs at a time as the machine has cores, and ``coverage`` builds and runs four at a time.
+CI runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and ``mutants`` side by side from ``.ci/run``. It makes one job server with a slot per core, and every make, suite script and proof script under it takes a slot for each job it starts. The proofs run outside the job server on half the cores, because each has a limit of 240 s, and when the last proof ends its slots are handed to the job server. Every simulation runs and compiles on one thread in CI, so a slot is a core. The six targets must finish within half an hour.
 
-The times below come from ``.ci/run`` on a clean clone with an empty ``HOME``, on an 8-core machine with no other load, on the release tree. ``coverage`` spends most of its time building the testbenches, and the register testbench alone takes about five and a half minutes to build. A run that shared the machine with an equivalence proof for its first minutes took 1,648 s, when the coverage builds still ran one at a time.
+Each target writes its log to ``build/ci/<target>.log``. CI prints the log when the target ends, with the target's wall time and its CPU time (user and system time of every process that it waited for), then a table of both times per target and the totals. A failing target does not stop the others. CI fails when any target fails and closes with ``ci: N passed, M failed``.
 
-.. list-table:: Wall time per target
+The work is ordered and shared as follows:
+
+* ``test`` starts the targets that took longest in the previous run first, from ``build/logs/durations.tsv``. Without that record it starts the 1,024-tone cases, the two-chip test and the long unit testbenches first.
+* ``mutants`` starts the mutants of the slowest tests first. It generates the vectors of each unit testbench once, from the tree's own generators, and the mutants of RTL files copy them (``UNIT_VECTORS``). The generators read nothing under ``rtl/``, and two runs of each gave identical files.
+* ``formal`` starts the longest proofs first.
+* ``coverage`` builds every testbench at once through the job server, the register testbench first, and starts each run as soon as its own testbench is built. The model of the register testbench is compiled at ``-O0``, because the testbench's tasks are inlined at every call into about 37 MB of C++. The coverage points are written by Verilator, so the compiler's level cannot change them, and the runs of models built at ``-O0`` and ``-O1`` wrote identical coverage files.
+* The simulator keeps each compiled testbench in ``build/sim-cache`` and compiles it again when a source or an option changes, so the cases of one testbench compile it once. Each mutant has its own tree and cache.
+
+The figures below are CPU times (user and system), which the load of a shared machine changes little. They were measured on the tracked design while other jobs kept a load of 20 to 40 on the 8 cores.
+
+.. list-table:: CPU time of the changed steps
    :header-rows: 1
 
-   * - Target
-     - Time
-   * - ``lint``
-     - 49 s
-   * - ``test``
-     - 249 s (109 targets)
-   * - ``elab``
-     - 12 s
-   * - ``coverage``
-     - 644 s
-   * - ``formal``
-     - 136 s (12 proofs, the longest 130 s)
-   * - ``mutants``
-     - 444 s (88 faults)
+   * - Step
+     - Before
+     - After
+   * - C++ of the register coverage testbench
+     - 629 s at ``-O1``. The default ``-Os`` took 660 s of wall time on 4 cores in the last CI run, and its largest file took 1.8 times as long as at ``-O1``
+     - 209 s at ``-O0``, with a run of 21 s instead of 5 s
+   * - One 64-tone case, compile and run
+     - 9 to 10 s
+     - 2.4 to 3.5 s from the cache
+   * - Compile of the 64-tone testbench
+     - 10.2 s on the simulator's own thread count
+     - 7.0 s on one thread
+   * - Vectors of the mutants' unit tests
+     - about 860 s, generated for every mutant
+     - about 70 s, generated once a unit
 
-The whole run took 1,534 s. On a machine with 2 cores the three parallel targets run one job at a time, which has not been measured.
+Verilator's conversion of the register testbench takes 171 s of CPU on one thread before its C++ is compiled. That conversion, the compile and the run make the longest chain of ``coverage``.
 
 Not checked
 -----------
