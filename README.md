@@ -123,7 +123,7 @@ Every figure below names the make target that measured it. The simulation, cover
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they took 93 s and 130 s in the last CI run.
-- CI took 2,330 s on this 8-core machine (lint 51 s, test 387 s, elab 12 s, coverage 1,021 s, formal 275 s, mutants 584 s), over its 30-minute target. Nothing was cut from it. The coverage build of the register testbench alone took 660 s and the mutant table has grown from 88 to 169 rows with the tracking loop.
+- CI has not been timed to its end since its targets run side by side. The clean-clone run of the new schedule shared the 8-core machine with other jobs at a load of 15 to 40. There the four longest proofs ran past their 240 s limit, and after 2,281 s the run had finished lint, elab and formal, 118 of 142 test targets, 30 of 169 mutants and 41 of 107 coverage runs, with no other failure. The old schedule took 2,330 s at a lower load. From the CPU time of the targets, about 9,000 s in all, an idle 8-core machine should take about 1,150 to 1,300 s, which has not been measured.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about two and a half hours and is not part of CI.
 - The last mutant draw leaves two files short of three rows: `tbx_top`, which only connects the units, has one line to which an operator of the draw applies, and the one drawable line of `tbx_pkg` gives a fault that does not compile, so it has none.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only.
