@@ -57,11 +57,13 @@ The user guide is in `doc/` (reStructuredText): `index.rst` (overview), `datapat
 
 ## Building and testing
 
-The test command, which CI runs, is:
+The test command is:
 
 ```
 make lint test elab coverage formal mutants
 ```
+
+CI (`.ci/run`) runs the same six targets side by side under one make job server with a slot per core. The proofs keep half the cores until they end, because each has its own time limit, and then the other targets take over their slots. In CI every simulation runs and compiles on one thread, so a slot is a core. Each target's log is written to `build/ci/`, and CI prints every log as its target ends, then the wall and CPU time of each target. The suites start the slowest targets, tests and proofs first. You can run the same schedule on your machine with `bash .ci/run`.
 
 | Target | What it runs |
 |---|---|
@@ -121,7 +123,7 @@ Every figure below names the make target that measured it. The simulation, cover
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they took 93 s and 130 s in the last CI run.
-- CI took 2,330 s on this 8-core machine (lint 51 s, test 387 s, elab 12 s, coverage 1,021 s, formal 275 s, mutants 584 s), over its 30-minute target. Nothing was cut from it. The coverage build of the register testbench alone took 660 s and the mutant table has grown from 88 to 169 rows with the tracking loop. The 13 rows drawn after that run took about 880 s of run time between them (six of them run a 64-tone case), which adds about 220 s to `mutants` at four at a time.
+- CI has not been timed to its end since its targets run side by side. The clean-clone run of the new schedule shared the 8-core machine with other jobs at a load of 15 to 40. There the four longest proofs ran past their 240 s limit, and after 2,281 s the run had finished lint, elab and formal, 118 of 142 test targets, 30 of 169 mutants and 41 of 107 coverage runs, with no other failure. The old schedule took 2,330 s at a lower load. From the CPU time of the targets, about 9,000 s in all, an idle 8-core machine should take about 1,150 to 1,300 s, which has not been measured.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about two and a half hours and is not part of CI.
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only. M201 is proved on the tone estimator alone, and that `tbx_track` stores and returns its estimate unchanged rests on reading the code.
