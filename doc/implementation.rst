@@ -18,7 +18,7 @@ Running the flow
      - Synthesizes the 1,024-tone and the 64-tone builds at the slow corner (SS, RVT). The 64-tone netlist keeps every unit of ``tbx_top`` as a module with the ports of its source. ``make synth-small`` runs the 64-tone build alone.
      - ``build/synth/product``, ``build/synth/small``
    * - ``make pnr``
-     - Lays out each unit of the 64-tone netlist on its own, from ``syn/config.mk`` and ``syn/constraints.sdc``, through detailed routing and the final report at the WC and BC corners. ``make pnr-<unit>`` runs one unit and ``make pnr-summary`` prints the table below.
+     - Lays out each unit of the 64-tone netlist on its own, from ``syn/config.mk`` and ``syn/constraints.sdc``, through detailed routing and the final report at the WC and BC corners. Two units run at a time (``PNR_JOBS``), the largest first. ``make pnr-<unit>`` runs one unit and ``make pnr-summary`` prints the table below.
      - ``build/pnr``
    * - ``make pnr-joined``
      - Times the routed units joined under the synthesized top at both corners (see Joined timing).
@@ -27,12 +27,18 @@ Running the flow
      - Proves the synthesized 64-tone netlist (``equivalence-synth``) and the routed one (``equivalence-routed``) equal to the RTL.
      - ``build/equivalence``
    * - ``make gate-sim``
-     - Runs one top-level case (``GATE_CASE``, by default ``loopback_basic``) on the synthesized 64-tone netlist with the kit's cell models and no timing, from unknown register values. ``make gate-sim-routed`` runs it on the routed units joined under the synthesized top.
+     - Runs the top-level cases of ``GATE_CASES`` on the synthesized 64-tone netlist with the kit's cell models and no timing, from unknown register values. The default list is ``loopback_basic``, with the loop off, and ``track_mode_cycle``, which runs the loop closed through two resonator plants from OFF through RUN and HOLD back to OFF. ``make gate-sim-routed`` runs the same cases on the routed units joined under the synthesized top.
      - ``build/synth/gate``
 
 The routed netlist of the whole block is the top module of the synthesized netlist with the ``6_final.v`` of every unit, written to ``build/pnr/tbx_top_routed.v``. ``FLOW_THREADS`` (4 by default) sets the threads of every step. You need the flow in ``$FLOW_HOME``.
 
-``make pnr-summary`` and ``make pnr-joined`` fail with a message and a non-zero exit when a report or one of its sections is missing, when a line that they look for cannot be read, and when a target is missed (an unrouted net, a router DRC violation or negative slack). ``make pnr-summary`` also fails when the list of units ``PNR_UNITS`` differs from the modules that ``tbx_top`` instantiates in the 64-tone netlist.
+You can run the whole flow unattended with ``make synth-small pnr pnr-summary pnr-joined equivalence gate-sim gate-sim-routed``. Every step fails with a message and a non-zero exit when it misses its target, so make stops at the first miss (add ``-k`` to run on through the steps that do not depend on it). The steps fail as follows:
+
+* ``make synth`` fails when the timing report of a build has a negative worst slack or none.
+* ``make pnr`` fails when the layout of a unit ends with an error or stops before its final netlist, parasitics and reports are written, and then runs ``make pnr-summary``.
+* ``make pnr-summary`` and ``make pnr-joined`` fail when a report or one of its sections is missing, when a line that they look for cannot be read, and when a target is missed (an unrouted net, a router DRC violation or negative slack). ``make pnr-summary`` also fails when the list of units ``PNR_UNITS`` differs from the modules that ``tbx_top`` instantiates in the 64-tone netlist.
+* ``make equivalence`` fails on any verdict but equivalent, including a check that runs out of time.
+* ``make gate-sim`` runs every case of ``GATE_CASES`` and fails if any case ends without its pass line or with a cycle in which a control output is unknown.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
@@ -76,6 +82,7 @@ Note the following settings of ``syn/config.mk`` and ``syn/constraints.sdc``:
 
 * Cores are sized at 45 % utilization, but for ``tbx_reset_sync``, which gets a fixed 20 um die because a smaller one cannot hold the power straps.
 * ``syn/repair_hold.tcl`` repairs hold after clock tree synthesis with no limit on the share of buffers. The 50 ps minimum input delay and the 50 ps clock uncertainty, which also applies to hold, need more hold buffers than the default share allows. Buffers inserted by repair account for 193,867 of the 589,261 cells of the routed units, and 172,551 of them are hold buffers (counted by instance name in the ``6_final.v`` of each unit on ``6c99c09``).
+* Hold in ``tbx_adcfe`` is repaired to a margin of 10 ps. With a margin of 0 its routed layout of the tracked design missed hold at BC by 1.4 ps, from ``cfg_q[6][6]`` to ``phase_q[2][1][6]``, on a path that met hold after global routing.
 * Hold in ``tbx_synth`` is repaired to a margin of 30 ps (``HOLD_SLACK_MARGIN``) instead of 0. The joined timing finds paths in ``u_fft16`` that meet hold in the unit but lose up to 21.7 ps at BC when the unit is joined (see Results). The flow's own repairs after clock tree synthesis and global routing take the same margin. It only adds hold buffers and changes no check.
 * In every unit but ``tbx_reset_sync``, ``rst_n`` is the synchronizer's output, launched by the clock. It is therefore constrained like a data input, so that each unit times and repairs the recovery and removal of its clears. Only in ``tbx_top`` and ``tbx_reset_sync`` is ``rst_n`` the chip reset and a false path.
 * ``syn/report_corners.tcl`` writes the worst setup and hold paths of each corner and counts the routed signal nets.
@@ -356,37 +363,288 @@ The testbench compares ``dac_data`` with the model on every cycle. It also probe
 Tracked design
 ~~~~~~~~~~~~~~
 
-The resonance-tracking loop changed ``tbx_demod``, ``tbx_qmon``, ``tbx_pkt``, ``tbx_regs``, ``tbx_time`` and ``tbx_tone`` and added ``tbx_track``, which synthesis keeps whole and the layout takes as a unit of its own. On the tracked design only synthesis and the layout of ``tbx_track`` have been run so far. Every other layout, joined timing, equivalence and gate-level figure in this chapter was measured on release 1.0 and has not been repeated.
+The resonance-tracking loop changed ``tbx_demod``, ``tbx_qmon``, ``tbx_pkt``, ``tbx_regs``, ``tbx_time`` and ``tbx_tone`` and added ``tbx_track``, which synthesis keeps whole and the layout takes as a unit of its own. The flow was rerun on the tracked design at commit ``5b948e2``, whose RTL is that of ``d4a81eb``. The only change to the layout settings in that commit is the 10 ps hold margin of ``tbx_adcfe``, and only ``tbx_adcfe`` was laid out again after it. The figures of the sections above are those of release 1.0.
 
-.. list-table:: Tracked design, commit ``440f28f`` (RTL as in the README)
+Synthesis, measured by ``make synth-small``. The 1,024-tone build was not synthesized again in this run. On commit ``440f28f``, whose RTL is the same, ``make synth-product`` met the clock with +35.5 ps, on a path from ``u_regs.u_track_regs.u_counters.counter[2][1]`` to itself.
+
+.. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Build
+     - Cells
+     - Registers
+     - Area (um²)
+     - Setup slack, report
+     - Setup slack, layout estimate
+   * - 64 tones
+     - 415,205
+     - 106,505
+     - 68,114.6
+     - +2.9 ps
+     - +49 ps
+
+The worst path of the timing report runs from ``u_regs/address[4]`` to ``prdata[24]``, an output with a 600 ps output delay.
+
+Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary``. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Nets routed
+     - Router DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``tbx_reset_sync``
+     - 128
+     - 0
+     - 11 of 11
+     - 0
+     - 1,425.4
+     - 83.8
+     - 1,504.9
+     - 11.4
+   * - ``tbx_qmon``
+     - 42,316
+     - 10
+     - 42,400 of 42,400
+     - 0
+     - 427.1
+     - 64.4
+     - 1,162.1
+     - 3.5
+   * - ``tbx_time``
+     - 7,924
+     - 0
+     - 7,843 of 7,843
+     - 0
+     - 484.6
+     - 59.4
+     - 890.3
+     - 6.1
+   * - ``tbx_csum``
+     - 18,037
+     - 0
+     - 18,948 of 18,948
+     - 0
+     - 753.8
+     - 69.3
+     - 1,194.2
+     - 4.4
+   * - ``tbx_adcfe``
+     - 19,592
+     - 0
+     - 20,959 of 20,959
+     - 0
+     - 405.6
+     - 69.9
+     - 1,282.5
+     - 8.0
+   * - ``tbx_regs``
+     - 42,444
+     - 0
+     - 41,728 of 41,728
+     - 0
+     - 62.1
+     - 70.8
+     - 542.0
+     - 5.1
+   * - ``tbx_pkt``
+     - 42,724
+     - 0
+     - 41,420 of 41,420
+     - 0
+     - 874.2
+     - 71.5
+     - 924.9
+     - 5.9
+   * - ``tbx_tone``
+     - 71,119
+     - 2
+     - 71,763 of 71,763
+     - 0
+     - 832.2
+     - 64.0
+     - 1,225.9
+     - 5.8
+   * - ``tbx_demod``
+     - 96,430
+     - 8
+     - 99,217 of 99,217
+     - 0
+     - 173.8
+     - 61.5
+     - 709.7
+     - 0.7
+   * - ``tbx_track``
+     - 49,983
+     - 0
+     - 49,258 of 49,258
+     - 0
+     - 498.3
+     - 63.5
+     - 756.4
+     - 4.1
+   * - ``tbx_anly``
+     - 117,855
+     - 0
+     - 134,376 of 134,376
+     - 0
+     - 41.2
+     - 65.9
+     - 855.1
+     - 3.7
+   * - ``tbx_synth``
+     - 145,619
+     - 0
+     - 159,453 of 159,453
+     - 0
+     - 291.6
+     - 94.4
+     - 674.9
+     - 18.7
+
+Every unit is fully routed with no router DRC violation and meets setup and hold at both corners. Before its hold margin was raised, ``tbx_adcfe`` missed hold at BC by 1.4 ps (19,828 cells, every other figure met). The thinnest hold slack is now 0.7 ps at BC in ``tbx_demod``, between two registers of the accumulator dump (``u_acc.dump[50][11]`` to ``u_acc.dump[48][11]``).
+
+Joined timing, measured by ``make pnr-joined`` on the layouts above. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - Across a unit border
+     - 78.1
+     - 80.5
+     - 859.9
+     - 26.1
+   * - Between two units' registers
+     - 313.8
+     - 239.5
+     - 1,293.0
+     - 74.3
+   * - All paths
+     - 78.1
+     - 61.6
+     - 859.9
+     - 0.7
+
+Every path meets setup and hold at both corners. The worst setup path runs from ``u_time/cs_first`` through the register file's read select to ``prdata[21]`` at both corners, and it lost 174.7 ps against release 1.0. The worst hold path of all is the 0.7 ps path inside ``u_demod`` above, with the same slack as in the unit. The worst hold path across a border runs from ``adc_data[120]`` into ``u_adcfe/adc_q[120]``. 1,454 drivers have no parasitics and 484 have them in part, which are the nets between units.
+
+Equivalence, measured by ``make equivalence-synth`` and ``make equivalence-routed``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
      - Result
-   * - ``make synth-product``
-     - met, worst slack +35.5 ps, no negative slack, worst path from ``u_regs.u_track_regs.u_counters.counter[2][1]`` to itself
+     - Wall time
+   * - Synthesized, 64 tones
+     - Equivalent (exit 0), 20 macros compared at their pins
+     - 21.7 min
+   * - Routed, 64 tones
+     - Not decided (exit 2), the check was ended from outside by signal 15, with the machine at a load average of 44
+     - 16.0 min
+
+The first check of the synthesized netlist, run with ``FLOW_THREADS=2`` while the layout ran beside it, ended undecided when its 3,600 s limit ran out (exit 2, 73,631 compare points open). The second, with 4 threads, passed in 21.7 min. The check of the routed netlist has not been repeated, so the routed netlist of the tracked design is not yet proved equal to the RTL.
+
+Gate-level runs, measured by ``make gate-sim`` and ``make gate-sim-routed``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Case
+     - Result
+     - DAC words that differ from the model
+     - Cycles with an unknown control output
+   * - Synthesized, 64 tones
+     - ``loopback_basic``
+     - Pass, 11 frames matched the model
+     - 0 of 26,000
+     - 0 of 26,015
+   * - Synthesized, 64 tones
+     - ``track_mode_cycle``
+     - Pass, 17 frames matched the model, 12 of them in record format 1
+     - 0 of 38,000
+     - 0 of 38,015
+   * - Routed, 64 tones
+     - ``loopback_basic``
+     - Pass, 11 frames matched the model
+     - 0 of 26,000
+     - 0 of 26,015
+   * - Routed, 64 tones
+     - ``track_mode_cycle``
+     - Pass, 17 frames matched the model, 12 of them in record format 1
+     - 0 of 38,000
+     - 0 of 38,015
+
+In ``track_mode_cycle`` the loop is switched from OFF to RUN while windows run, moves two tones through three tracking landings, is held and released, and returns to OFF. The ADC words of the resonator plants matched the model on every cycle (38,000 of 38,000) in both runs.
+
+Run time and memory of this run, with ``FLOW_THREADS=4`` unless the table says otherwise. The machine was shared with seven other engineers' simulations, proofs and builds, at a load average of 20 to 38 on its 8 cores, so every step took two to three times as long as on release 1.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
    * - ``make synth-small``
-     - met, worst slack +2.9 ps, no negative slack, worst path from ``u_regs/address[4]`` to ``prdata[24]``
-   * - ``make pnr-tbx_track``, 64 tones
-     - 49,983 cells, 49,258 of 49,258 nets routed, no router DRC violation; setup +498.3 ps (WC) and +756.4 ps (BC), hold +63.5 ps (WC) and +4.1 ps (BC)
+     - 1.8 min
+     - 2.8 GB
+   * - ``make pnr``, two units at a time
+     - 56.4 min
+     - 1.6 GB for each unit
+   * - ``make pnr-tbx_synth``, the longest unit
+     - 20.4 min
+     - 1.6 GB
+   * - ``make pnr-tbx_adcfe`` with its 10 ps hold margin
+     - 3.2 min
+     - 0.5 GB
+   * - ``make pnr-joined``
+     - 1.5 min
+     - 3.2 GB
+   * - ``make equivalence-synth``, ``FLOW_THREADS=2``
+     - 60.0 min, stopped by its time limit
+     - 11.0 GB
+   * - ``make equivalence-synth``
+     - 21.7 min
+     - 11.8 GB
+   * - ``make equivalence-routed``
+     - 16.0 min, ended from outside before a verdict
+     - 12.4 GB
+   * - ``make gate-sim``, ``FLOW_THREADS=2``
+     - 12.7 min (5.5 min for each case, and 1.5 min for the model to write ``track_mode_cycle``)
+     - 1.0 GB
+   * - ``make gate-sim-routed``
+     - 6.1 min (1.6 and 4.3 min for the two cases)
+     - 1.1 GB
 
 Before the error products of ``tbx_track_tone`` were split into 8 x 8 byte products over three adder stages, both builds missed the clock on them, by 195.2 ps at 64 tones and 127.2 ps at 1,024 tones. The worst setup path of the routed ``tbx_track`` runs from the port ``ctl`` to the port ``status`` and is set by the two 600 ps port budgets. The worst hold path at BC, 4.1 ps, lies between two registers of the outlier screen.
+
 
 Caveats
 -------
 
 * The joined timing has no top-level wires and no top-level clock tree. The skew between the units' trees (up to 207 ps at WC in ``make pnr-joined`` on ``6c99c09``) is timed as it is, with nothing to balance it.
-* Hold in the joined timing is thin. The worst path of all has 1.2 ps at BC inside ``u_anly``, whose hold is repaired to 0 ps, and ``u_synth`` keeps 4.6 ps. A change in any unit can bring back a joined hold miss of the kind seen on ``a0be833``.
+* Hold in the joined timing is thin. On the tracked design the worst path of all has 0.7 ps at BC inside ``u_demod``, whose hold is repaired to 0 ps (1.2 ps inside ``u_anly`` on release 1.0). A change in any unit can bring back a joined hold miss of the kind seen on ``a0be833``.
 * The reference of the RTL holds x in a memory read and in a constant. The equivalence check takes such an x as a value that can be anything, as synthesis does.
 * Glitches on the clears are not checked by the equivalence runs, because the control rule is off.
 
 Not run
 -------
 
-* On the tracked design: the layout of every unit but ``tbx_track``, the joined timing, the equivalence checks and the gate-level runs.
+* On the tracked design: ``make synth-product``, a complete ``make equivalence-routed``, and the hand timing of the ``u_synth`` paths of the joined run.
 * Layout of the 64-tone block as one design, and any layout of the 1,024-tone build.
 * Equivalence and gate-level runs of the 1,024-tone build.
-* Gate-level runs of any case but ``loopback_basic``, and any gate-level run with timing.
+* Gate-level runs of any case but ``loopback_basic`` and ``track_mode_cycle``, and any gate-level run with timing.
 * The glitch rule of the equivalence check on this tree. It was last tried on ``700693d``.
 * The GDS merge and DRC of the layout outside the router. The flow stops at the final report.
 * The joined timing with every input of a gate timed on its own, and the timing of the adder's arcs in ``tbx_synth`` alone. Both were last done by hand on ``a0be833``.

@@ -31,7 +31,7 @@ Release 1.0 (2026-12-21) contains:
 
 ### Since release 1.0
 
-The resonance-tracking loop has been added on top of release 1.0. It is complete in the RTL, the specification, the model and the tests, and is not yet part of a release: the implementation flow (synthesis, layout, joined timing, equivalence and gate-level runs) has been rerun on it only in part, as the results and known issues below say.
+The resonance-tracking loop has been added on top of release 1.0. It is complete in the RTL, the specification, the model and the tests, and is not yet part of a release. The implementation flow has been rerun on it at 64 tones, with the results and known issues below.
 
 The results below name the design they were measured on. The known issues after them are those that remain.
 
@@ -80,7 +80,7 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 
 ## Measured results
 
-Every figure below names the make target that measured it. The simulation, coverage, proof and mutant figures were measured on the tracked design as it stands. Of the implementation figures, synthesis and the layout of `tbx_track` were measured on the tracked design, and the other layout, joined-timing, equivalence and gate-level figures on release 1.0 (`doc/implementation.rst` names the commit of each).
+Every figure below names the make target that measured it. The simulation, coverage, proof and mutant figures were measured on the tracked design as it stands. The implementation figures at 64 tones were measured on the tracked design at commit `5b948e2` (RTL of `d4a81eb`), and the 1,024-tone synthesis on `440f28f` (`doc/implementation.rst` names the commit of each).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -94,23 +94,23 @@ Every figure below names the make target that measured it. The simulation, cover
 | RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 12 of 12 cover points, every unit testbench and 64-tone case built with random start values (107 runs) | `make coverage` |
 | Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 13 of 13 pass, the longest (the frame builder's stream proof, record format 0) in 191 s and the demodulator's in 168 s, in the CI run |  `make formal` |
 | Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 169 faults (83 new on the lines of the tracking loop): 144 caught, 23 proved equivalent, 2 waived (M10, M22), 0 survived; the proofs of the new rows were run one by one with `scripts/prove_mutant.py`, and `make mutant-proofs`, which reruns all 23, was not run on the tracked design | `make mutants`, `make mutant-proofs` |
-| Synthesis at the slow corner, both builds, tracked design | 450 MHz with no negative slack in the timing report | met: 1,024 tones +35.5 ps, 64 tones +2.9 ps | `make synth` |
-| Layout of `tbx_track` at 64 tones, WC and BC, tracked design | every net routed, no router DRC violation, no negative setup or hold slack | met: 49,983 cells, every net routed, no DRC violation; setup +498.3 ps (WC), hold +4.1 ps (BC) | `make pnr-tbx_track` |
-| Layout of the other 11 units at 64 tones, release 1.0 | as above | met by all 11 units on release 1.0; worst setup slack 10.3 ps (`tbx_anly`, WC, from a port), worst hold slack 1.2 ps (`tbx_anly`, BC); not rerun on the tracked design | `make pnr` |
-| Joined timing of the routed units, release 1.0 | no negative setup or hold slack | met on release 1.0: worst setup 252.8 ps (WC), worst hold 1.2 ps (BC, inside `tbx_anly`); not rerun on the tracked design | `make pnr-joined` |
-| Equivalence and gate-level run, 64 tones, release 1.0 | synthesized and routed netlists equal to the RTL; one case passes on each, every control output known after reset | met on release 1.0; not rerun on the tracked design | `make equivalence gate-sim gate-sim-routed` |
+| Synthesis at the slow corner, tracked design | 450 MHz with no negative slack in the timing report | met: 64 tones +2.9 ps (`5b948e2`), 1,024 tones +35.5 ps (`440f28f`) | `make synth-small`, `make synth-product` |
+| Layout of the 12 units at 64 tones, WC and BC, tracked design | every net routed, no router DRC violation, no negative setup or hold slack | met by all 12 units: every net routed, no DRC violation; worst setup slack 41.2 ps (`tbx_anly`, WC), worst hold slack 0.7 ps (`tbx_demod`, BC); `tbx_adcfe` needed a 10 ps hold margin, without which it missed hold at BC by 1.4 ps | `make pnr`, `make pnr-summary` |
+| Joined timing of the routed units, tracked design | no negative setup or hold slack | met: worst setup 78.1 ps (WC, `u_time/cs_first` to `prdata[21]`), worst hold 0.7 ps (BC, inside `u_demod`) | `make pnr-joined` |
+| Equivalence, 64 tones, tracked design | synthesized and routed netlists equal to the RTL | synthesized netlist equivalent (exit 0, 21.7 min); the check of the routed netlist was ended from outside after 16 minutes, before a verdict, and was not repeated | `make equivalence` |
+| Gate-level runs, 64 tones, tracked design | `loopback_basic` and the tracking case `track_mode_cycle` pass on each netlist, every control output known after reset | met on the synthesized and the routed netlist: every frame matched the model (11, and 17 of which 12 in record format 1), 0 DAC words differ, 0 cycles with an unknown control output | `make gate-sim`, `make gate-sim-routed` |
 
 ## Known issues
 
-- The tracked design has been laid out only for `tbx_track`. The layouts of the other changed units (`tbx_demod`, `tbx_qmon`, `tbx_pkt`, `tbx_regs`, `tbx_time`, `tbx_tone`), the joined timing, the equivalence checks and the gate-level runs have not been rerun since release 1.0, and the gate-level case runs with the loop off.
-- The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file, and the routed `tbx_track` keeps only 4.1 ps of hold margin at BC. Joined timing could take more than that.
+- The routed 64-tone netlist of the tracked design has not been proved equal to the RTL. Its check was ended from outside by signal 15 after 16 minutes on a heavily loaded machine, and the first check of the synthesized netlist, with 2 threads, ran out of its 3,600 s limit. Each check needs up to 12.4 GB.
+- The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file. The joined setup slack fell from 252.8 ps on release 1.0 to 78.1 ps, on a path from `u_time` through the register file's read select to `prdata`.
 - The tracking-change protocol (one change in flight, no tracking landing after a commit's decision index, the end of the lockout, p_t changing only at a landing) has no formal proof. It rests on the assertions of `tbx_track`, `tbx_time` and the register file, run in simulation, and on the cases. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved. The demodulator proof now takes about 193 s and the frame builder's stream proof about 174 s of their 240 s limit on a lightly loaded machine.
 - The model leaves some register reads near a state change unchecked (`EPOCH`, `SWEEP_STATUS` and `TRACK_STATUS` bit 0 within 4 channel samples of a change, and the counters within 100 cycles of a possible event), and it does not model the wait of a table access to the active bank during a tracking pass, so the case generator refuses such a case. These waits are covered only by the register file's unit testbench.
 - The resonator plant can be calibrated only for symmetric or mildly lopsided notches, and a notch 3 bins wide saturates the error about 0.6 bin from resonance, so the closed-loop cases use notches 6 bins wide. No case runs the loop against a badly calibrated eta.
 - After a tracking landing and before the loop takes the first window from it, `TRACK_OFFSET` still shows the old offsets although the lanes already run on the new ones. This follows the specification, but software that reads in that gap sees the applied offset late.
 - The 1,024-tone build is synthesized and timed but not laid out, so full-size closure rests on the synthesis timing report.
 - Layout runs unit by unit. `make pnr-joined` times the routed units joined under the top level with each unit's own parasitics and clock tree, but with no top-level wires and no top-level clock tree, so the skew between units is not balanced and the nets between units have no wire.
-- The joined timing has little hold margin. The joined run takes about 20 ps off some full-adder arcs inside `tbx_synth`, whose inputs it treats as switching together, where the unit's own timing does not, and the cause is not known. `tbx_synth` is therefore laid out with a 30 ps hold margin (21,482 more cells), and the worst joined hold slack is 1.2 ps (inside `tbx_anly`). A change in any unit can bring back a joined hold miss.
+- The joined timing has little hold margin. The joined run takes about 20 ps off some full-adder arcs inside `tbx_synth`, whose inputs it treats as switching together, where the unit's own timing does not, and the cause is not known. `tbx_synth` is therefore laid out with a 30 ps hold margin (21,482 more cells) and `tbx_adcfe` with 10 ps. The worst joined hold slack of the tracked design is 0.7 ps, inside `tbx_demod`, whose hold is repaired to 0 ps. A change in any unit can bring back a hold miss, in the unit or joined.
 - The synthesis estimate of the 1,024-tone layout meets the clock with 0 ps to spare, although the timing report, which is the target, has 85.6 ps.
 - The equivalence checks of the 64-tone netlists pass with the clock and reset glitch rule off. With it on they end undecided on the reset synchronizer's last flop.
 - The window flags cover every affected sample only when the reference delay is within 8 channel samples of the loop's actual delay.
