@@ -274,12 +274,21 @@ module tb_tone;
     end
   endtask
 
+  // Drive one staging write of a new word for a tone
+  task automatic drive_stage_write(input int unsigned tone, ref stage_word_t expected[TONES]);
+    stage_word_t word;
+
+    word = stage_word_t'({$urandom, $urandom});
+    if (word == expected[tone]) word = ~word;
+    stage_wr = stage_wr_t'({1'b1, TONE_INDEX_BITS'(tone), word});
+    expected[tone] = word;
+  endtask
+
   // Write every tone once, alone and then back to back, and check that no other tone changes
   task automatic check_stage_isolation();
     stage_word_t expected[TONES];
     int unsigned order[TONES];
     longint unsigned cycle;
-    stage_word_t word;
 
     $display("tb_tone: staging isolation over %0d tones", TONES);
     reset_dut();
@@ -293,10 +302,7 @@ module tb_tone;
 
     // Write single tones in shuffled order
     foreach (order[index]) begin
-      word = stage_word_t'({$urandom, $urandom});
-      if (word == expected[order[index]]) word = ~word;
-      stage_wr = stage_wr_t'({1'b1, TONE_INDEX_BITS'(order[index]), word});
-      expected[order[index]] = word;
+      drive_stage_write(order[index], expected);
       idle_cycle(cycle);
       stage_wr = '0;
       repeat (STAGE_SETTLE_CYCLES) idle_cycle(cycle);
@@ -306,10 +312,7 @@ module tb_tone;
     // Write every tone on consecutive cycles
     order.shuffle();
     foreach (order[index]) begin
-      word = stage_word_t'({$urandom, $urandom});
-      if (word == expected[order[index]]) word = ~word;
-      stage_wr = stage_wr_t'({1'b1, TONE_INDEX_BITS'(order[index]), word});
-      expected[order[index]] = word;
+      drive_stage_write(order[index], expected);
       idle_cycle(cycle);
     end
     stage_wr = '0;
