@@ -2,15 +2,20 @@
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SVA_DIR := dv/formal/sva
-FORMAL_SVA_ALL := $(sort $(wildcard $(FORMAL_SVA_DIR)/*_sva.sv))
+# Follower logic that the checkers share with the proof harnesses
+FORMAL_FOLLOW_change := dv/formal/tbx_change_follower.sv
+FORMAL_FOLLOW_landing := dv/formal/tbx_landing_follower.sv
+FORMAL_FOLLOW_track := dv/formal/tbx_track_follower.sv
+FORMAL_FOLLOWERS := $(FORMAL_FOLLOW_change) $(FORMAL_FOLLOW_landing) $(FORMAL_FOLLOW_track)
+FORMAL_SVA_ALL := $(sort $(wildcard $(FORMAL_SVA_DIR)/*_sva.sv)) $(FORMAL_FOLLOWERS)
 
 # Checkers bound in each unit testbench
 FORMAL_SVA_regs := $(FORMAL_SVA_DIR)/tbx_regs_sva.sv $(FORMAL_SVA_DIR)/tbx_time_sva.sv \
     $(FORMAL_SVA_DIR)/tbx_pps_sva.sv $(FORMAL_SVA_DIR)/tbx_change_sva.sv \
-    $(FORMAL_SVA_DIR)/tbx_time_track_sva.sv
+    $(FORMAL_SVA_DIR)/tbx_time_track_sva.sv $(FORMAL_FOLLOW_change) $(FORMAL_FOLLOW_landing)
 FORMAL_SVA_demod := $(FORMAL_SVA_DIR)/tbx_demod_sva.sv $(FORMAL_SVA_DIR)/tbx_desc_fifo_sva.sv
 FORMAL_SVA_pkt := $(FORMAL_SVA_DIR)/tbx_pkt_sva.sv
-FORMAL_SVA_track := $(FORMAL_SVA_DIR)/tbx_track_sva.sv
+FORMAL_SVA_track := $(FORMAL_SVA_DIR)/tbx_track_sva.sv $(FORMAL_FOLLOW_track)
 FORMAL_SVA_UNITS := regs demod pkt track
 
 # Top-level cases that load the hand-off, the stream and the sequencer hardest, and four that

@@ -227,59 +227,46 @@ module tbx_regs_formal
 
 `ifdef CHECK_PROTOCOL
   // Follow the words of each staging pass from their read to the lanes
-  // A word passes the read, the entry register, 23 divider stages and the output register.
-  localparam int unsigned WORD_LATENCY = PHASE_BITS + 10;
-  localparam int unsigned PASS_LIMIT = TONES + 41;
-  localparam int unsigned AGE_BITS = $clog2(PASS_LIMIT + 2);
-
-  logic                    stage_start;
-  logic                    stage_track;
-  logic                    cancel;
-  logic                    track_start;
-  logic                    pass_kind;
-  logic [WORD_LATENCY-1:0] read_any;
-  logic [WORD_LATENCY-1:0] read_track;
-  logic                    after_cancel;
-  logic                    cancel_q;
-  logic                    cut;
-  logic [AGE_BITS-1:0]     age;
+  logic stage_start;
+  logic stage_track;
+  logic cancel;
+  logic track_start;
+  logic word_read;
+  logic track_word_read;
+  logic after_cancel;
+  logic cut;
+  logic overdue;
+  logic cancel_q;
 
   assign stage_start = dut.u_change.table_req.stage_start;
   assign stage_track = dut.u_change.table_req.stage_track;
   assign cancel = dut.u_change.cancel;
   assign track_start = dut.u_change.track_start;
 
+  tbx_change_follower #(
+      .TONES(TONES)
+  ) u_follow (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stage_start    (stage_start),
+      .stage_track    (stage_track),
+      .stage_read     (dut.u_change.u_table.stage_rsp.read),
+      .cancel         (cancel),
+      .change_cancel  (time_req.change_cancel),
+      .landed         (time_rsp.landed),
+      .track_start    (track_start),
+      .word_read      (word_read),
+      .track_word_read(track_word_read),
+      .after_cancel   (after_cancel),
+      .cut            (cut),
+      .overdue        (overdue)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_kind    <= 1'b0;
-      read_any     <= '0;
-      read_track   <= '0;
-      after_cancel <= 1'b0;
-      cancel_q     <= 1'b0;
-      cut          <= 1'b0;
-      age          <= '0;
+      cancel_q <= 1'b0;
     end else begin
-      if (stage_start) begin
-        pass_kind <= stage_track;
-      end
-      read_any   <= {read_any[WORD_LATENCY-2:0], dut.u_change.u_table.stage_rsp.read};
-      read_track <= {read_track[WORD_LATENCY-2:0], dut.u_change.u_table.stage_rsp.read && pass_kind};
-      if (cancel) begin
-        after_cancel <= 1'b1;
-      end else if (stage_start && stage_track) begin
-        after_cancel <= 1'b0;
-      end
       cancel_q <= time_req.change_cancel;
-      if (time_req.change_cancel) begin
-        cut <= 1'b1;
-      end else if (time_rsp.landed) begin
-        cut <= 1'b0;
-      end
-      if (track_start) begin
-        age <= AGE_BITS'(1);
-      end else if (age != '0 && age != '1) begin
-        age <= age + 1'b1;
-      end
     end
   end
 
@@ -311,7 +298,7 @@ module tbx_regs_formal
   always_comb begin
     if (rst_n) begin
 `ifdef CHECK_PASS_TIME
-      p_pass_time : assert (!dut.u_change.track_pending || age < AGE_BITS'(PASS_LIMIT)
+      p_pass_time : assert (!dut.u_change.track_pending || !overdue
           || dut.u_change.table_rsp.stage_ready);
 `else
       p_one_change : assert (!(dut.u_change.pending && dut.u_change.track_pending));
@@ -319,8 +306,8 @@ module tbx_regs_formal
           || dut.change_rsp.stage_busy || dut.u_change.table_rsp.stage_ready));
       p_no_pass_over_host : assert (!(stage_start && stage_track) || !(dut.u_change.pending
           || cancel || dut.u_change.track_pending));
-      p_word_after_read : assert (!stage_wr.valid || read_any[WORD_LATENCY-1]);
-      p_no_track_word_after_cancel : assert (!(stage_wr.valid && read_track[WORD_LATENCY-1])
+      p_word_after_read : assert (!stage_wr.valid || word_read);
+      p_no_track_word_after_cancel : assert (!(stage_wr.valid && track_word_read)
           || !after_cancel);
       p_cancel_with_track : assert (!time_req.change_cancel || time_req.change_track);
       p_track_after_cancel : assert (!cut || !time_req.change_track);
@@ -333,7 +320,7 @@ module tbx_regs_formal
 
   always_comb begin
     if (rst_n) begin
-      c_track_word : cover (stage_wr.valid && read_track[WORD_LATENCY-1]);
+      c_track_word : cover (stage_wr.valid && track_word_read);
     end
   end
 `else

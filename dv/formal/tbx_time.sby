@@ -16,13 +16,14 @@ cancel: abc pdr
 landings: abc pdr
 
 [script]
-prove: read_slang -D SYNTHESIS tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_time_formal.sv --top tbx_time_formal
-cancel: read_slang -D SYNTHESIS -D CHECK_CANCEL tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_time_formal.sv --top tbx_time_formal
-landings: read_slang -D SYNTHESIS -D CHECK_CANCEL -D CHECK_LANDINGS tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_time_formal.sv --top tbx_time_formal
+prove: read_slang -D SYNTHESIS tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_landing_follower.sv tbx_time_formal.sv --top tbx_time_formal
+cancel: read_slang -D SYNTHESIS -D CHECK_CANCEL tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_landing_follower.sv tbx_time_formal.sv --top tbx_time_formal
+landings: read_slang -D SYNTHESIS -D CHECK_CANCEL -D CHECK_LANDINGS tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_landing_follower.sv tbx_time_formal.sv --top tbx_time_formal
 prep -top tbx_time_formal
 
 [files]
 rtl/tbx_pkg.sv
 rtl/tbx_pps.sv
 rtl/tbx_time.sv
+dv/formal/tbx_landing_follower.sv
 dv/formal/tbx_time_formal.sv

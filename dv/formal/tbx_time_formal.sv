@@ -60,20 +60,17 @@ module tbx_time_formal
 `ifdef CHECK_CANCEL
   // Hand over changes as the register file's change control does
   // Each assumption is proved there, in the protocol task of the register file.
-  logic cancel_q;
-  logic cut;
+  logic       cancel_q;
+  logic       cut;
+  logic       watch;
+  logic [2:0] begun;
+  logic [1:0] owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cancel_q <= 1'b0;
-      cut      <= 1'b0;
     end else begin
       cancel_q <= req.change_cancel;
-      if (req.change_cancel) begin
-        cut <= 1'b1;
-      end else if (rsp.landed) begin
-        cut <= 1'b0;
-      end
     end
   end
 
@@ -86,54 +83,22 @@ module tbx_time_formal
     end
   end
 
-  // Count the channel samples begun since the cancel, a counter load as many as the watch needs
-  localparam int unsigned FAR = 7;
-
-  logic       watch;
-  logic [2:0] begun_q;
-  logic [2:0] begun;
-
-  assign begun = (begun_q == 3'(FAR)) ? begun_q : begun_q + 3'(dut.cs_first);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch   <= 1'b0;
-      begun_q <= '0;
-    end else begin
-      if (req.change_cancel) begin
-        watch <= 1'b1;
-      end else if (!cut && req.change_track) begin
-        watch <= 1'b0;
-      end
-      if (req.change_cancel) begin
-        begun_q <= '0;
-      end else if (dut.load_go) begin
-        begun_q <= 3'(FAR);
-      end else begin
-        begun_q <= begun;
-      end
-    end
-  end
-
-  // Count the tracking landings owed, one for each tracking change whose pass has completed
-  logic       ready_before;
-  logic [1:0] owed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_before <= 1'b0;
-      owed         <= '0;
-    end else begin
-      ready_before <= req.change_ready;
-      if (req.change_ready && !ready_before && req.change_track) begin
-        if (!rsp.track_landed && owed != 2'd3) begin
-          owed <= owed + 1'b1;
-        end
-      end else if (rsp.track_landed && owed != '0) begin
-        owed <= owed - 1'b1;
-      end
-    end
-  end
+  // Follow the cancels, the channel samples begun since and the tracking landings owed
+  tbx_landing_follower u_follow (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cs_first     (dut.cs_first),
+      .load         (dut.load_go),
+      .change_cancel(req.change_cancel),
+      .change_track (req.change_track),
+      .change_ready (req.change_ready),
+      .landed       (rsp.landed),
+      .track_landed (rsp.track_landed),
+      .cut          (cut),
+      .watch        (watch),
+      .begun        (begun),
+      .owed         (owed)
+  );
 
   always_comb begin
     if (rst_n) begin

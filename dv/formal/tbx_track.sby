@@ -8,7 +8,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_track_tone.sv tbx_track.sv tbx_track_formal.sv --top tbx_track_formal
+read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_track_tone.sv tbx_track.sv tbx_track_follower.sv tbx_track_formal.sv --top tbx_track_formal
 cutpoint w:dut.g_lane*.u_tone.decided_14 w:dut.g_lane*.u_tone.estimate_14 w:dut.g_lane*.u_tone.run_14 w:dut.g_lane*.u_tone.estimate_11 w:dut.g_lane*.u_tone.taken_11 w:dut.g_lane*.u_tone.bound_hit_11 w:dut.g_lane*.u_tone.outlier_9 w:dut.g_lane*.u_tone.reacquire_9
 prep -top tbx_track_formal
 
@@ -17,4 +17,5 @@ rtl/tbx_pkg.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_track_tone.sv
 rtl/tbx_track.sv
+dv/formal/tbx_track_follower.sv
 dv/formal/tbx_track_formal.sv

@@ -148,37 +148,24 @@ module tbx_track_formal
   end
 
   // Follow the change in flight from its request to its landing or a clearing
-  logic                        taken;
-  logic                        taken_clear;
-  logic [TRACK_COUNT_BITS-1:0] taken_count;
-  logic [TRACK_COUNT_BITS-1:0] drained_count;
+  logic                        clears;
+  logic                        lands;
   logic                        flight;
   logic [TRACK_COUNT_BITS-1:0] c_star;
-  logic                        lands;
+  logic [TRACK_COUNT_BITS-1:0] drained_count;
 
-  assign taken = (drain.valid && drain.first) || discard.valid;
-  assign taken_clear = drain.valid ? drain.win.tag.clear : discard.win.tag.clear;
-  assign taken_count = drain.valid ? drain.win.tag.count : discard.win.tag.count;
-  assign lands = taken && !taken_clear && flight && (taken_count == c_star);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight        <= 1'b0;
-      c_star        <= '0;
-      drained_count <= '0;
-    end else begin
-      if (drain.valid && drain.first) begin
-        drained_count <= drain.win.tag.count;
-      end
-      if (taken && (taken_clear || lands)) begin
-        flight <= 1'b0;
-      end
-      if (status.request) begin
-        flight <= 1'b1;
-        c_star <= drained_count + 1'b1;
-      end
-    end
-  end
+  tbx_track_follower u_follow (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .drain        (drain),
+      .discard      (discard),
+      .request      (status.request),
+      .clears       (clears),
+      .lands        (lands),
+      .flight       (flight),
+      .c_star       (c_star),
+      .drained_count(drained_count)
+  );
 
   // Read the watched tone's state word from its bank
   localparam int unsigned SLOT_BITS = 2 * TRACK_OFFSET_BITS;
@@ -218,7 +205,7 @@ module tbx_track_formal
 
   always_ff @(posedge clk) begin
     last_lands   <= lands;
-    last_clears  <= taken && taken_clear;
+    last_clears  <= clears;
     last_applied <= applied;
     last_decided <= decided;
   end

@@ -27,50 +27,31 @@ module tbx_change_sva
     input logic request
 );
 
-  // A word passes the read, the entry register, 23 divider stages and the output register
-  localparam int unsigned WORD_LATENCY = PHASE_BITS + 10;
-  localparam int unsigned PASS_LIMIT = TONES + 41;
-  localparam int unsigned AGE_BITS = $clog2(PASS_LIMIT + 2);
-
-  logic                    pass_kind;
-  logic [WORD_LATENCY-1:0] read_any;
-  logic [WORD_LATENCY-1:0] read_track;
-  logic                    after_cancel;
-  logic                    cut;
-  logic [AGE_BITS-1:0]     age;
+  logic word_read;
+  logic track_word_read;
+  logic after_cancel;
+  logic cut;
+  logic overdue;
 
   // Follow each staging word from its read, and each tracking pass from its start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_kind    <= 1'b0;
-      read_any     <= '0;
-      read_track   <= '0;
-      after_cancel <= 1'b0;
-      cut          <= 1'b0;
-      age          <= '0;
-    end else begin
-      if (stage_start) begin
-        pass_kind <= stage_track;
-      end
-      read_any   <= {read_any[WORD_LATENCY-2:0], stage_read};
-      read_track <= {read_track[WORD_LATENCY-2:0], stage_read && pass_kind};
-      if (cancel) begin
-        after_cancel <= 1'b1;
-      end else if (stage_start && stage_track) begin
-        after_cancel <= 1'b0;
-      end
-      if (change_cancel) begin
-        cut <= 1'b1;
-      end else if (landed) begin
-        cut <= 1'b0;
-      end
-      if (track_start) begin
-        age <= AGE_BITS'(1);
-      end else if (age != '0 && age != '1) begin
-        age <= age + 1'b1;
-      end
-    end
-  end
+  tbx_change_follower #(
+      .TONES(TONES)
+  ) u_follow (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stage_start    (stage_start),
+      .stage_track    (stage_track),
+      .stage_read     (stage_read),
+      .cancel         (cancel),
+      .change_cancel  (change_cancel),
+      .landed         (landed),
+      .track_start    (track_start),
+      .word_read      (word_read),
+      .track_word_read(track_word_read),
+      .after_cancel   (after_cancel),
+      .cut            (cut),
+      .overdue        (overdue)
+  );
 
   // One change in flight
   a_one_change :
@@ -89,19 +70,19 @@ module tbx_change_sva
 
   // No tracking word after a commit or a return to OFF
   a_word_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_write |-> read_any[WORD_LATENCY-1])
-  else $error("staging word left %0d cycles away from its read", WORD_LATENCY);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_write |-> word_read)
+  else $error("staging word left away from its read latency");
 
   a_no_track_word_after_cancel :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_write && read_track[WORD_LATENCY-1] |-> !after_cancel)
+      stage_write && track_word_read |-> !after_cancel)
   else $error("tracking word left the staging pass after a commit or a return to OFF");
 
   // Tracking pass time
   a_pass_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_pending && age >= AGE_BITS'(PASS_LIMIT) |-> stage_ready)
-  else $error("tracking pass not complete %0d cycles after its request", PASS_LIMIT);
+      track_pending && overdue |-> stage_ready)
+  else $error("tracking pass not complete within its time limit");
 
   // Hand-over to the sequencer
   a_cancel_with_track :

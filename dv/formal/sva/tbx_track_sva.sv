@@ -29,13 +29,10 @@ module tbx_track_sva
 
   typedef logic signed [TRACK_OFFSET_BITS-1:0] offset_t;
 
-  logic                        taken;
-  logic                        taken_clear;
-  logic [TRACK_COUNT_BITS-1:0] taken_count;
-  logic [TRACK_COUNT_BITS-1:0] drained_count;
+  logic                        clears;
+  logic                        lands;
   logic                        flight;
   logic [TRACK_COUNT_BITS-1:0] c_star;
-  logic                        lands;
   offset_t                     applied      [TONES];
   offset_t                     decided      [TONES];
   offset_t                     written      [2];
@@ -43,29 +40,18 @@ module tbx_track_sva
   logic [15:0]                 since_last;
 
   // Follow the change in flight from its request to its landing or a clearing
-  assign taken = (drain.valid && drain.first) || discard.valid;
-  assign taken_clear = drain.valid ? drain.win.tag.clear : discard.win.tag.clear;
-  assign taken_count = drain.valid ? drain.win.tag.count : discard.win.tag.count;
-  assign lands = taken && !taken_clear && flight && (taken_count == c_star);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight        <= 1'b0;
-      c_star        <= '0;
-      drained_count <= '0;
-    end else begin
-      if (drain.valid && drain.first) begin
-        drained_count <= drain.win.tag.count;
-      end
-      if (taken && (taken_clear || lands)) begin
-        flight <= 1'b0;
-      end
-      if (request) begin
-        flight <= 1'b1;
-        c_star <= drained_count + 1'b1;
-      end
-    end
-  end
+  tbx_track_follower u_follow (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .drain        (drain),
+      .discard      (discard),
+      .request      (request),
+      .clears       (clears),
+      .lands        (lands),
+      .flight       (flight),
+      .c_star       (c_star),
+      .drained_count()
+  );
 
   // Keep p_t and a_t of every tone, and check that each write-back keeps p_t
   for (genvar lane = 0; lane < 2; lane++) begin : g_written
@@ -84,7 +70,7 @@ module tbx_track_sva
         decided[tone] <= '0;
       end
     end else begin
-      if (taken && taken_clear) begin
+      if (clears) begin
         for (int tone = 0; tone < TONES; tone++) begin
           applied[tone] <= '0;
           decided[tone] <= '0;
