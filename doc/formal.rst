@@ -8,7 +8,7 @@ A property that needs a choice, such as the descriptor or beat to follow, takes 
 Running the proofs
 ------------------
 
-``make formal`` runs the proofs with SymbiYosys, half as many at a time as the machine has cores (``FORMAL_JOBS``). Each proof has its work folder in ``build/formal/<unit>_<task>`` and its log in ``build/formal/<unit>_<task>.log``. The target prints a line as each proof starts and ends and closes with ``formal: N passed, M failed``. It fails when a proof fails, ends undecided or runs past its limit of 240 s, which you can change with ``FORMAL_LIMIT``. A failed proof leaves its trace in ``engine_0/trace.vcd`` of the work folder, and a failed induction step leaves ``trace_induct.vcd``.
+``make formal`` runs the proofs with SymbiYosys. When the calling make has a job server in the form of a named pipe (``make -jN`` with GNU make 4.4 or later), every proof beside the first takes a slot from it before it starts and gives the slot back when it ends. Without one, at most half as many proofs run at a time as the machine has cores. ``FORMAL_JOBS`` sets a fixed upper limit in both cases. Each proof has its work folder in ``build/formal/<unit>_<task>`` and its log in ``build/formal/<unit>_<task>.log``. The target prints a line as each proof starts and ends and closes with ``formal: N passed, M failed``. It fails when a proof fails, ends undecided or runs past its limit of 240 s, which you can change with ``FORMAL_LIMIT``. A failed proof leaves its trace in ``engine_0/trace.vcd`` of the work folder, and a failed induction step leaves ``trace_induct.vcd``.
 
 ``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod``, ``tbx_pkt`` and ``tbx_track`` with the checkers of the units that they contain, and fifteen top-level cases at 64 tones with every checker bound. Four of the cases (``track_mode_cycle``, ``track_commit_cancel``, ``track_commit_at_landing`` and ``track_return_at_request``) run the tracking loop, so the frame builder's checker sees frames of both record formats and a change of format between frames, and the protocol checkers see tracking changes land and be cancelled by a commit or a return to OFF. A failed assertion fails the run, as in ``make test``.
 
