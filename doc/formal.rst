@@ -1,7 +1,7 @@
 Formal verification
 ===================
 
-Seven units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write, the gate on window starts, the PPS qualifier's recovery from a missing pulse and its expected time after a counter load, and the tracking-change protocol of the change control, the sequencer and the loop. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation.
+Seven units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write, the gate on window starts, the PPS qualifier's recovery from a missing pulse and its expected time after a counter load, and the tracking-change protocol of the change control, the sequencer and the loop. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation. Where a property needs registers that follow the unit, such as the tracking change in flight, the staging words since their read or the channel samples since a cancel, they are written once as a small module (``dv/formal/tbx_<name>_follower.sv``) that the harness and the checker both instantiate.
 
 A property that needs a choice, such as the descriptor or beat to follow, takes it from a free harness input, so the proof covers every choice. A proof is unbounded when PDR or k-induction closes it. Otherwise it is a bounded model check from reset, and the depth in cycles is given in the ``.sby`` file and in the tables below.
 
