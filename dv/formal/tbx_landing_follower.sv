@@ -10,7 +10,6 @@ module tbx_landing_follower (
     input  logic       change_ready,
     input  logic       landed,
     input  logic       track_landed,
-    output logic       cut,
     output logic       watch,
     output logic [2:0] begun,
     output logic [1:0] owed
@@ -18,6 +17,7 @@ module tbx_landing_follower (
 
   localparam logic [2:0] FAR = 3'd7;
 
+  logic       cut;
   logic [2:0] begun_q;
   logic       ready_before;
 

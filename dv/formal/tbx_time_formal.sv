@@ -61,7 +61,6 @@ module tbx_time_formal
   // Hand over changes as the register file's change control does
   // Each assumption is proved there, in the protocol task of the register file.
   logic       cancel_q;
-  logic       cut;
   logic       watch;
   logic [2:0] begun;
   logic [1:0] owed;
@@ -77,7 +76,7 @@ module tbx_time_formal
   always_comb begin
     if (rst_n) begin
       assume (!req.change_cancel || req.change_track);
-      assume (!cut || !req.change_track);
+      assume (!u_follow.cut || !req.change_track);
       assume (!cancel_q || !req.change_ready);
       assume (!req.change_ready || !(req.change_track && req.change_off));
     end
@@ -94,7 +93,6 @@ module tbx_time_formal
       .change_ready (req.change_ready),
       .landed       (rsp.landed),
       .track_landed (rsp.track_landed),
-      .cut          (cut),
       .watch        (watch),
       .begun        (begun),
       .owed         (owed)

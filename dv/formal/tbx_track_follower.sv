@@ -11,10 +11,10 @@ module tbx_track_follower
     output logic                        clears,
     output logic                        lands,
     output logic                        flight,
-    output logic [TRACK_COUNT_BITS-1:0] c_star,
-    output logic [TRACK_COUNT_BITS-1:0] drained_count
+    output logic [TRACK_COUNT_BITS-1:0] c_star
 );
 
+  logic [TRACK_COUNT_BITS-1:0] drained_count;
   logic                        taken;
   logic                        taken_clear;
   logic [TRACK_COUNT_BITS-1:0] taken_count;

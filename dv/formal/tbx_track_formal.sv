@@ -152,7 +152,6 @@ module tbx_track_formal
   logic                        lands;
   logic                        flight;
   logic [TRACK_COUNT_BITS-1:0] c_star;
-  logic [TRACK_COUNT_BITS-1:0] drained_count;
 
   tbx_track_follower u_follow (
       .clk          (clk),
@@ -163,8 +162,7 @@ module tbx_track_formal
       .clears       (clears),
       .lands        (lands),
       .flight       (flight),
-      .c_star       (c_star),
-      .drained_count(drained_count)
+      .c_star       (c_star)
   );
 
   // Read the watched tone's state word from its bank
@@ -276,7 +274,7 @@ module tbx_track_formal
       p_state_follows : assert (!(dut.mark_q[3].valid && dut.mark_q[3].pair == watch_pair)
           || state_slot == watch_slot);
       p_pipe_follows : assert (pipe_follows == '1);
-      p_window_count : assert (dut.window_q.count == drained_count);
+      p_window_count : assert (dut.window_q.count == u_follow.drained_count);
       p_decided_free : assert (!(dut.window_q.decided && ((drain.valid && !drain.first)
           || dut.lead_q != '0)) || !dut.lockout_q);
     end

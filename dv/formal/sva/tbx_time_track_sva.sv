@@ -27,7 +27,6 @@ module tbx_time_track_sva (
       .change_ready (change_ready),
       .landed       (landed),
       .track_landed (track_landed),
-      .cut          (),
       .watch        (watch),
       .begun        (begun),
       .owed         (owed)

@@ -49,8 +49,7 @@ module tbx_track_sva
       .clears       (clears),
       .lands        (lands),
       .flight       (flight),
-      .c_star       (c_star),
-      .drained_count()
+      .c_star       (c_star)
   );
 
   // Keep p_t and a_t of every tone, and check that each write-back keeps p_t
