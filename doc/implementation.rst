@@ -363,9 +363,9 @@ The testbench compares ``dac_data`` with the model on every cycle. It also probe
 Tracked design
 ~~~~~~~~~~~~~~
 
-The resonance-tracking loop changed ``tbx_demod``, ``tbx_qmon``, ``tbx_pkt``, ``tbx_regs``, ``tbx_time`` and ``tbx_tone`` and added ``tbx_track``, which synthesis keeps whole and the layout takes as a unit of its own. The flow was rerun on the tracked design at commit ``5b948e2``, whose RTL is that of ``d4a81eb``. The only change to the layout settings in that commit is the 10 ps hold margin of ``tbx_adcfe``, and only ``tbx_adcfe`` was laid out again after it. The figures of the sections above are those of release 1.0.
+The resonance-tracking loop changed ``tbx_demod``, ``tbx_qmon``, ``tbx_pkt``, ``tbx_regs``, ``tbx_time`` and ``tbx_tone`` and added ``tbx_track``, which synthesis keeps whole and the layout takes as a unit of its own. The whole flow was rerun for release 1.1 on commit ``3964f09``, whose RTL, constraints, layout settings and flow are those of the release: both builds synthesized, every unit laid out, the joined timing, both equivalence checks and both gate-level runs. The only change to the layout settings since release 1.0 is the 10 ps hold margin of ``tbx_adcfe``. The figures of the sections above are those of release 1.0.
 
-Synthesis, measured by ``make synth-small``. The 1,024-tone build was not synthesized again in this run. On commit ``440f28f``, whose RTL is the same, ``make synth-product`` met the clock with +35.5 ps, on a path from ``u_regs.u_track_regs.u_counters.counter[2][1]`` to itself.
+Synthesis, measured by ``make synth-small`` and ``make synth-product``:
 
 .. list-table::
    :header-rows: 1
@@ -375,15 +375,18 @@ Synthesis, measured by ``make synth-small``. The 1,024-tone build was not synthe
      - Registers
      - Area (um²)
      - Setup slack, report
-     - Setup slack, layout estimate
    * - 64 tones
-     - 415,205
-     - 106,505
-     - 68,114.6
+     - 415,076
+     - 106,490
+     - 68,103.4
      - +2.9 ps
-     - +49 ps
+   * - 1,024 tones
+     - 1,771,006
+     - 433,727
+     - 341,938.4
+     - +14.5 ps
 
-The worst path of the timing report runs from ``u_regs/address[4]`` to ``prdata[24]``, an output with a 600 ps output delay.
+At 64 tones the worst path of the timing report runs from ``u_regs/address[4]`` to ``prdata[24]``, an output with a 600 ps output delay. At 1,024 tones it runs through the increment of a tracking counter, from ``u_regs.u_track_regs.u_counters.counter[1][1]`` to ``counter[1][30]``. Before the error products of ``tbx_track_tone`` were split into 8 x 8 byte products over three adder stages, both builds missed the clock on them, by 195.2 ps at 64 tones and 127.2 ps at 1,024 tones.
 
 Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary``. Slacks are in picoseconds.
 
@@ -463,14 +466,14 @@ Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary``. 
      - 924.9
      - 5.9
    * - ``tbx_tone``
-     - 71,119
+     - 71,696
      - 2
-     - 71,763 of 71,763
+     - 71,706 of 71,706
      - 0
-     - 832.2
-     - 64.0
-     - 1,225.9
-     - 5.8
+     - 798.2
+     - 62.6
+     - 1,229.8
+     - 3.0
    * - ``tbx_demod``
      - 96,430
      - 8
@@ -508,7 +511,7 @@ Layout of the 64-tone units, measured by ``make pnr`` and ``make pnr-summary``. 
      - 674.9
      - 18.7
 
-Every unit is fully routed with no router DRC violation and meets setup and hold at both corners. Before its hold margin was raised, ``tbx_adcfe`` missed hold at BC by 1.4 ps (19,828 cells, every other figure met). The thinnest hold slack is now 0.7 ps at BC in ``tbx_demod``, between two registers of the accumulator dump (``u_acc.dump[50][11]`` to ``u_acc.dump[48][11]``).
+Every unit is fully routed with no router DRC violation and meets setup and hold at both corners. Before its hold margin was raised, ``tbx_adcfe`` missed hold at BC by 1.4 ps (19,828 cells, every other figure met, ``make pnr-tbx_adcfe`` on ``d54351a``). The thinnest hold slack is now 0.7 ps at BC in ``tbx_demod``, between two registers of the accumulator dump (``u_acc.dump[50][11]`` to ``u_acc.dump[48][11]``).
 
 Joined timing, measured by ``make pnr-joined`` on the layouts above. Slacks are in picoseconds.
 
@@ -527,16 +530,16 @@ Joined timing, measured by ``make pnr-joined`` on the layouts above. Slacks are 
      - 26.1
    * - Between two units' registers
      - 313.8
-     - 239.5
+     - 257.0
      - 1,293.0
-     - 74.3
+     - 80.9
    * - All paths
      - 78.1
      - 61.6
      - 859.9
      - 0.7
 
-Every path meets setup and hold at both corners. The worst setup path runs from ``u_time/cs_first`` through the register file's read select to ``prdata[21]`` at both corners, and it lost 174.7 ps against release 1.0. The worst hold path of all is the 0.7 ps path inside ``u_demod`` above, with the same slack as in the unit. The worst hold path across a border runs from ``adc_data[120]`` into ``u_adcfe/adc_q[120]``. 1,454 drivers have no parasitics and 484 have them in part, which are the nets between units.
+Every path meets setup and hold at both corners. The worst setup path runs from ``u_time/cs_first`` through the register file's read select to ``prdata[21]`` at both corners, and it lost 174.7 ps against release 1.0. The worst hold path of all is the 0.7 ps path inside ``u_demod`` above, with the same slack as in the unit. The worst hold path across a border runs from ``adc_data[120]`` into ``u_adcfe/adc_q[120]``. 1,451 drivers have no parasitics and 484 have them in part, which are the nets between units.
 
 Equivalence, measured by ``make equivalence-synth`` and ``make equivalence-routed``:
 
@@ -627,7 +630,7 @@ Run time and memory of this run, with ``FLOW_THREADS=4`` unless the table says o
      - 6.1 min (1.6 and 4.3 min for the two cases)
      - 1.1 GB
 
-Before the error products of ``tbx_track_tone`` were split into 8 x 8 byte products over three adder stages, both builds missed the clock on them, by 195.2 ps at 64 tones and 127.2 ps at 1,024 tones. The worst setup path of the routed ``tbx_track`` runs from the port ``ctl`` to the port ``status`` and is set by the two 600 ps port budgets. The worst hold path at BC, 4.1 ps, lies between two registers of the outlier screen.
+The worst setup path of the routed ``tbx_track`` runs from the port ``ctl`` to the port ``status`` and is set by the two 600 ps port budgets. The worst hold path at BC, 4.1 ps, lies between two registers of the outlier screen.
 
 
 Caveats

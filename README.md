@@ -20,7 +20,15 @@ Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of sup
  tbx_qmon (running mean and variance, k-sigma flags) --> tbx_pkt (frame, CRC-32, one-frame FIFO) --> AXI4-Stream
 ```
 
-## Release 1.0
+## Releases
+
+Release 1.1 (2026-12-21) is the current release. It adds the per-tone resonance-tracking loop to release 1.0:
+
+- the loop in the RTL (`tbx_track` with `tbx_track_tone`, and the drain, tracking pass, tracking landing, record format 1 and tracking register page in the units around it), with its registers in `sw/tbx_regs.h`
+- its specification ("Resonance tracking" in `doc/datapath.rst`, "Tracking registers" in `doc/interface.rst`) and its review findings in `doc/design_review.rst`
+- its bit-accurate model, a resonator plant in the converter model for closed-loop cases, unit testbenches, 42 top-level tracking cases (two of them at 1,024 tones), 24 cover points, formal proofs of the tracking-change protocol, and seeded faults on every changed file
+- the 64-tone layout of every unit of the tracked design with joined timing, equivalence and gate-level runs with a tracking case, and synthesis of both builds
+- CI targets that run side by side under one job server
 
 Release 1.0 (2026-12-21) contains:
 
@@ -28,12 +36,6 @@ Release 1.0 (2026-12-21) contains:
 - the user guide in `doc/`
 - the bit-accurate reference model, the unit testbenches, the top-level cases, the formal proofs and the seeded faults with their equivalence proofs (`dv/`)
 - the synthesis, layout, joined-timing, equivalence and gate-level flow (`syn/`, `tools/`)
-
-### Since release 1.0
-
-The resonance-tracking loop has been added on top of release 1.0. It is complete in the RTL, the specification, the model and the tests, and is not yet part of a release. The implementation flow has been rerun on it at 64 tones, with the results and known issues below.
-
-The results below name the design they were measured on. The known issues after them are those that remain.
 
 ## Features
 
