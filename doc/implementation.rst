@@ -551,12 +551,12 @@ Equivalence, measured by ``make equivalence-synth`` and ``make equivalence-route
      - Wall time
    * - Synthesized, 64 tones
      - Equivalent (exit 0), 20 macros compared at their pins
-     - 21.7 min
+     - 30.1 min, beside the layout
    * - Routed, 64 tones
-     - Not decided (exit 2), the check was ended from outside by signal 15, with the machine at a load average of 44
-     - 16.0 min
+     - Equivalent (exit 0), 20 macros compared at their pins
+     - 7.1 min
 
-The first check of the synthesized netlist, run with ``FLOW_THREADS=2`` while the layout ran beside it, ended undecided when its 3,600 s limit ran out (exit 2, 73,631 compare points open). The second, with 4 threads, passed in 21.7 min. The check of the routed netlist has not been repeated, so the routed netlist of the tracked design is not yet proved equal to the RTL.
+On the machine's own, with layouts and simulations beside it, a check of the synthesized netlist with ``FLOW_THREADS=2`` once ended undecided when its 3,600 s limit ran out (exit 2, 73,631 compare points open, on ``5b948e2``). Each check needs up to 12.4 GB, so run no two of them at once on a machine of 24 GB.
 
 Gate-level runs, measured by ``make gate-sim`` and ``make gate-sim-routed``:
 
@@ -591,44 +591,31 @@ Gate-level runs, measured by ``make gate-sim`` and ``make gate-sim-routed``:
 
 In ``track_mode_cycle`` the loop is switched from OFF to RUN while windows run, moves two tones through three tracking landings, is held and released, and returns to OFF. The ADC words of the resonator plants matched the model on every cycle (38,000 of 38,000) in both runs.
 
-Run time and memory of this run, with ``FLOW_THREADS=4`` unless the table says otherwise. The machine was shared with seven other engineers' simulations, proofs and builds, at a load average of 20 to 38 on its 8 cores, so every step took two to three times as long as on release 1.0.
+Run time of this run, with ``FLOW_THREADS=4`` unless the table says otherwise. Synthesis of the 64-tone build ran first, then the 1,024-tone synthesis, the equivalence check and the gate-level runs of the synthesized netlist beside the layout, and then the joined timing, the check and the gate-level runs of the routed netlist side by side. The machine was shared with a test suite and the mutant proofs during the layout, at a load average of 15 to 45 on its 8 cores.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Wall time
-     - Peak memory
    * - ``make synth-small``
-     - 1.8 min
-     - 2.8 GB
+     - 2.5 min (2.6 GB peak)
+   * - ``make synth-product``
+     - 31.1 min, beside the layout (6.2 GB peak)
    * - ``make pnr``, two units at a time
-     - 56.4 min
-     - 1.6 GB for each unit
-   * - ``make pnr-tbx_synth``, the longest unit
-     - 20.4 min
-     - 1.6 GB
-   * - ``make pnr-tbx_adcfe`` with its 10 ps hold margin
-     - 3.2 min
-     - 0.5 GB
+     - 34.8 min
    * - ``make pnr-joined``
-     - 1.5 min
-     - 3.2 GB
-   * - ``make equivalence-synth``, ``FLOW_THREADS=2``
-     - 60.0 min, stopped by its time limit
-     - 11.0 GB
+     - 0.5 min
    * - ``make equivalence-synth``
-     - 21.7 min
-     - 11.8 GB
+     - 30.1 min, beside the layout
    * - ``make equivalence-routed``
-     - 16.0 min, ended from outside before a verdict
-     - 12.4 GB
+     - 7.1 min
    * - ``make gate-sim``, ``FLOW_THREADS=2``
-     - 12.7 min (5.5 min for each case, and 1.5 min for the model to write ``track_mode_cycle``)
-     - 1.0 GB
-   * - ``make gate-sim-routed``
-     - 6.1 min (1.6 and 4.3 min for the two cases)
-     - 1.1 GB
+     - 14.1 min beside the layout (4.3 and 8.9 min for the two cases)
+   * - ``make gate-sim-routed``, ``FLOW_THREADS=2``
+     - 1.1 min (31 s and 27 s for the two cases)
+
+The joined timing, the routed check and the routed gate-level runs read one routed netlist, which each target writes when it is missing. Started as three separate make commands at once, they wrote it together and each read a broken file, so build it first (``make build/pnr/tbx_top_routed.v`` with its full path) or start them from one make. The figures above are from the rerun after the netlist was written once.
 
 The worst setup path of the routed ``tbx_track`` runs from the port ``ctl`` to the port ``status`` and is set by the two 600 ps port budgets. The worst hold path at BC, 4.1 ps, lies between two registers of the outlier screen.
 
@@ -644,7 +631,7 @@ Caveats
 Not run
 -------
 
-* On the tracked design: ``make synth-product``, a complete ``make equivalence-routed``, and the hand timing of the ``u_synth`` paths of the joined run.
+* On the tracked design: the hand timing of the ``u_synth`` paths of the joined run.
 * Layout of the 64-tone block as one design, and any layout of the 1,024-tone build.
 * Equivalence and gate-level runs of the 1,024-tone build.
 * Gate-level runs of any case but ``loopback_basic`` and ``track_mode_cycle``, and any gate-level run with timing.
