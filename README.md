@@ -84,7 +84,7 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 
 ## Measured results
 
-Every figure below names the make target that measured it. The simulation, coverage, proof and mutant figures were measured on the tracked design as it stands. The implementation figures at 64 tones were measured on the tracked design at commit `5b948e2` (RTL of `d4a81eb`), and the 1,024-tone synthesis on `440f28f` (`doc/implementation.rst` names the commit of each).
+Every figure below names the make target that measured it, and every one was measured on release 1.1. The simulation, coverage, proof and mutant figures come from the CI run and the test suite on the release tree, the mutant proofs from `make mutant-proofs` on commit `b23c0ec`, and the implementation figures from one run of the whole flow on commit `3964f09`. Those two commits hold the release's RTL, and `3964f09` also its constraints, layout settings and flow (`doc/implementation.rst`).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -98,16 +98,15 @@ Every figure below names the make target that measured it. The simulation, cover
 | RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 36 of 36 cover points (24 on the tracking loop), every unit testbench and 64-tone case built with random start values (119 runs) | `make coverage` |
 | Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 17 proofs with the tracking-change protocol's four. In the last full run (494 s), at a machine load of about 20 to 25 on 8 cores, 13 passed and four older proofs (`tbx_pps prove`, `tbx_pkt stream`, `tbx_pkt order`, `tbx_demod`) ran past the limit. The protocol proofs took 7 s to 134 s. In the CI run before the protocol proofs, 13 of 13 passed |  `make formal` |
 | Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 182 faults (96 new on the lines of the tracking loop): 156 caught, 24 proved equivalent, 2 waived (M10, M22), 0 survived; the last 13 rows (M199 to M211) were run with `scripts/run_mutants.py --only` and the others in the last full run, the proofs of the new rows were run one by one with `scripts/prove_mutant.py`, and `make mutant-proofs`, which reruns all 24, was not run as a whole on the tracked design | `make mutants`, `make mutant-proofs` |
-| Synthesis at the slow corner, tracked design | 450 MHz with no negative slack in the timing report | met: 64 tones +2.9 ps (`5b948e2`), 1,024 tones +35.5 ps (`440f28f`) | `make synth-small`, `make synth-product` |
-| Layout of the 12 units at 64 tones, WC and BC, tracked design | every net routed, no router DRC violation, no negative setup or hold slack | met by all 12 units: every net routed, no DRC violation; worst setup slack 41.2 ps (`tbx_anly`, WC), worst hold slack 0.7 ps (`tbx_demod`, BC); `tbx_adcfe` needed a 10 ps hold margin, without which it missed hold at BC by 1.4 ps | `make pnr`, `make pnr-summary` |
-| Joined timing of the routed units, tracked design | no negative setup or hold slack | met: worst setup 78.1 ps (WC, `u_time/cs_first` to `prdata[21]`), worst hold 0.7 ps (BC, inside `u_demod`) | `make pnr-joined` |
-| Equivalence, 64 tones, tracked design | synthesized and routed netlists equal to the RTL | synthesized netlist equivalent (exit 0, 21.7 min); the check of the routed netlist was ended from outside after 16 minutes, before a verdict, and was not repeated | `make equivalence` |
-| Gate-level runs, 64 tones, tracked design | `loopback_basic` and the tracking case `track_mode_cycle` pass on each netlist, every control output known after reset | met on the synthesized and the routed netlist: every frame matched the model (11, and 17 of which 12 in record format 1), 0 DAC words differ, 0 cycles with an unknown control output | `make gate-sim`, `make gate-sim-routed` |
+| Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +2.9 ps (415,076 cells), 1,024 tones +14.5 ps (1,771,006 cells) | `make synth-small`, `make synth-product` |
+| Layout of the 12 units of `tbx_top` at 64 tones, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 12 units: every net routed, no DRC violation; worst setup slack 41.2 ps (`tbx_anly`, WC), worst hold slack 0.7 ps (`tbx_demod`, BC); `tbx_adcfe` is laid out with a 10 ps hold margin, without which it missed hold at BC by 1.4 ps | `make pnr`, `make pnr-summary` |
+| Joined timing of the routed units | no negative setup or hold slack | met: worst setup 78.1 ps (WC, `u_time/cs_first` to `prdata[21]`), worst hold 0.7 ps (BC, inside `u_demod`) | `make pnr-joined` |
+| Equivalence, 64 tones | synthesized and routed netlists equal to the RTL | met: both equivalent (exit 0), with the glitch rule on clocks and resets off | `make equivalence` |
+| Gate-level runs, 64 tones | `loopback_basic` and the tracking case `track_mode_cycle` pass on each netlist, every control output known after reset | met on the synthesized and the routed netlist: every frame matched the model (11, and 17 of which 12 in record format 1, with three tracking landings), 0 DAC words differ, 0 cycles with an unknown control output | `make gate-sim`, `make gate-sim-routed` |
 
 ## Known issues
 
-- The routed 64-tone netlist of the tracked design has not been proved equal to the RTL. Its check was ended from outside by signal 15 after 16 minutes on a heavily loaded machine, and the first check of the synthesized netlist, with 2 threads, ran out of its 3,600 s limit. Each check needs up to 12.4 GB.
-- The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file. The joined setup slack fell from 252.8 ps on release 1.0 to 78.1 ps, on a path from `u_time` through the register file's read select to `prdata`.
+- The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file, and the 1,024-tone synthesis by 14.5 ps, on the increment of a tracking counter (35.5 ps on the tree before the clean-up of the converter front end and the tone generator, although the register file did not change). The joined setup slack fell from 252.8 ps on release 1.0 to 78.1 ps, on a path from `u_time` through the register file's read select to `prdata`. In the layout `tbx_demod` keeps 0.7 ps of hold margin at BC and `tbx_tone` 3.0 ps.
 - The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved. The demodulator proof now takes about 193 s and the frame builder's stream proof about 174 s of their 240 s limit on a lightly loaded machine.
 - The model leaves some register reads near a state change unchecked (`EPOCH`, `SWEEP_STATUS` and `TRACK_STATUS` bit 0 within 4 channel samples of a change, and the counters within 100 cycles of a possible event), and it does not model the wait of a table access to the active bank during a tracking pass, so the case generator refuses such a case. These waits are covered only by the register file's unit testbench.
 - The resonator plant can be calibrated only for symmetric or mildly lopsided notches, and a notch 3 bins wide saturates the error about 0.6 bin from resonance, so the closed-loop cases use notches 6 bins wide. No case runs the loop against a badly calibrated eta.
@@ -115,7 +114,7 @@ Every figure below names the make target that measured it. The simulation, cover
 - The 1,024-tone build is synthesized and timed but not laid out, so full-size closure rests on the synthesis timing report.
 - Layout runs unit by unit. `make pnr-joined` times the routed units joined under the top level with each unit's own parasitics and clock tree, but with no top-level wires and no top-level clock tree, so the skew between units is not balanced and the nets between units have no wire.
 - The joined timing has little hold margin. The joined run takes about 20 ps off some full-adder arcs inside `tbx_synth`, whose inputs it treats as switching together, where the unit's own timing does not, and the cause is not known. `tbx_synth` is therefore laid out with a 30 ps hold margin (21,482 more cells) and `tbx_adcfe` with 10 ps. The worst joined hold slack of the tracked design is 0.7 ps, inside `tbx_demod`, whose hold is repaired to 0 ps. A change in any unit can bring back a hold miss, in the unit or joined.
-- The synthesis estimate of the 1,024-tone layout meets the clock with 0 ps to spare, although the timing report, which is the target, has 85.6 ps.
+- The synthesis estimate of the 1,024-tone layout was not read on release 1.1. On release 1.0 it met the clock with 0 ps to spare, although the timing report, which is the target, had 85.6 ps.
 - The equivalence checks of the 64-tone netlists pass with the clock and reset glitch rule off. With it on they end undecided on the reset synchronizer's last flop.
 - The window flags cover every affected sample only when the reference delay is within 8 channel samples of the loop's actual delay.
 - Two chips fed the same PPS, program and ADC samples drive the same DAC words from the load cycle on, but send the same frames only when their DC estimates agree at the load (DC removal disabled, or frozen at the same value), because each estimate carries its chip's history from before the load.
@@ -126,9 +125,12 @@ Every figure below names the make target that measured it. The simulation, cover
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they took 93 s and 130 s in the last CI run.
 - CI has not been timed to its end since its targets run side by side. The clean-clone run of the new schedule shared the 8-core machine with other jobs at a load of 15 to 40. There the four longest proofs ran past their 240 s limit, and after 2,281 s the run had finished lint, elab and formal, 118 of 142 test targets, 30 of 169 mutants and 41 of 107 coverage runs, with no other failure. The old schedule took 2,330 s at a lower load. From the CPU time of the targets, about 9,000 s in all, an idle 8-core machine should take about 1,150 to 1,300 s, which has not been measured.
-- `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, takes about two and a half hours and is not part of CI.
+- `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, took 80 minutes with three proofs at a time on a loaded machine (the longest, M52, 42 minutes) and is not part of CI.
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only. M201 is proved on the tone estimator alone, and that `tbx_track` stores and returns its estimate unchanged rests on reading the code.
 - Gaps in the unit testbenches, each left to the top-level cases: `unit-demod` and `unit-synth` run only at 1,024 tones, so the demodulator's short windows and the synthesis bank's 64-tone vectors are not run at unit level. `unit-tone`, `unit-anly` and `unit-demod` have no reset in mid-traffic. `unit-anly` never loads the counter and measures flatness on 4 of the 16 channels. `unit-regs` drives no PPS pulse and never accesses the monitor page. `unit-pkt` runs the monitor with all settings zero. `unit-ram` checks the stored words but not which macro shape the wrapper picks.
+- The joined timing, the routed equivalence check and the routed gate-level runs each write the routed netlist when it is missing. Started as separate make commands at once they write it together and read a broken file, so build it first or start them from one make.
+- Cover points that one case alone reaches: OFF written over a held loop setting (`track_off_held`), OFF to HOLD (`track_mode_hold`), a tracking landing at a start from idle (`track_stop_landing`) and at a restart (`track_restart_landing`). The restart point counts only a restart that begins a new epoch with no settings landing, the PPS start point takes the first window start after a counter load as the PPS start, and the returns to OFF are counted when written, not when they land.
+- The tracking cases written for the loop's corner events run open loop in digital loopback with full `tready` and set their errors through eta, so their error values are approximate for the tone sets of other seeds. The per-tone region's busy span is checked only through the data a read returns.
 - The change control of the register file (`tbx_change`) computes the next value of the settings pending flag beside `tbx_settings`, tied to it by an assertion, where an output of `tbx_settings` could serve. Taking the flag from `tbx_settings` was tried and is cycle-identical (proved by a miter of the two settings units), but the 64-tone synthesis then missed the clock by 37.8 ps on the register file's read path, which it maps differently, so the change was not made.
 - Code repeated where one piece could serve: the mutant miters of M84 and M85 repeat their common part (about 60 lines). The tracking page `tbx_track_regs` repeats the offset decode, read select and counter read of the main and PPS pages in its own names, and the tracking unit testbenches repeat the vector-reading and watchdog parts of the other unit testbenches.
