@@ -1052,7 +1052,7 @@ Twelve of the thirteen new faults are caught. M201 widens the loop's estimate by
    * - survived
      - 0
 
-``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, one after another with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. It has not been run as a whole on the tracked design. The proofs of the new rows were run one by one, and the configurations of M62, M94, M105 and M106 were updated for the units that the loop changed. It took about two and a half hours on release 1.0, most of it in the proofs of M04, M52, M84 and M85, so it runs before a release and not in CI. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, ``PROOF_JOBS`` at a time (3 by default) with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. On release 1.1 (commit ``b23c0ec``, whose RTL, macro models, table and proof configurations are those of the release) it proved all 24 in 80 minutes, three at a time on a machine shared with other jobs. The longest were M52 (42 minutes), M85 (34), M84 (28) and M105 (23). M04 is proved on the package's clamp function alone, for every argument, since both the front end and the analysis bank call it, and it takes seconds. The run takes too long for CI, so it runs before a release. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
 
 The survivors of the last draw change a reset value, drop bits in an assignment narrower than the slice, run a loop one index past an array, read an unused table entry, or change read data that is never passed on, and each is proved as M04 or M45 is. The miters rest on facts that the tools do not check, which matter when you change these units:
 

@@ -95,9 +95,9 @@ Every figure below names the make target that measured it, and every one was mea
 | Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 36 of 36 cover points (24 on the tracking loop), every unit testbench and 64-tone case built with random start values (119 runs) | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 17 proofs with the tracking-change protocol's four. In the last full run (494 s), at a machine load of about 20 to 25 on 8 cores, 13 passed and four older proofs (`tbx_pps prove`, `tbx_pkt stream`, `tbx_pkt order`, `tbx_demod`) ran past the limit. The protocol proofs took 7 s to 134 s. In the CI run before the protocol proofs, 13 of 13 passed |  `make formal` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 182 faults (96 new on the lines of the tracking loop): 156 caught, 24 proved equivalent, 2 waived (M10, M22), 0 survived; the last 13 rows (M199 to M211) were run with `scripts/run_mutants.py --only` and the others in the last full run, the proofs of the new rows were run one by one with `scripts/prove_mutant.py`, and `make mutant-proofs`, which reruns all 24, was not run as a whole on the tracked design | `make mutants`, `make mutant-proofs` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 36 of 36 cover points (24 on the tracking loop), every unit testbench and 64-tone case built with random start values (121 runs) | `make coverage` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 17 of 17 pass, the four of the tracking-change protocol among them; the longest, the frame builder's stream proof (record format 0), in 156 s and the demodulator's in 153 s, four at a time in the CI run | `make formal` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 182 faults (96 new on the lines changed since release 1.0): 156 caught, 24 proved equivalent, 2 waived (M10, M22), 0 survived; `make mutant-proofs` proved all 24 again | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +2.9 ps (415,076 cells), 1,024 tones +14.5 ps (1,771,006 cells) | `make synth-small`, `make synth-product` |
 | Layout of the 12 units of `tbx_top` at 64 tones, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 12 units: every net routed, no DRC violation; worst setup slack 41.2 ps (`tbx_anly`, WC), worst hold slack 0.7 ps (`tbx_demod`, BC); `tbx_adcfe` is laid out with a 10 ps hold margin, without which it missed hold at BC by 1.4 ps | `make pnr`, `make pnr-summary` |
 | Joined timing of the routed units | no negative setup or hold slack | met: worst setup 78.1 ps (WC, `u_time/cs_first` to `prdata[21]`), worst hold 0.7 ps (BC, inside `u_demod`) | `make pnr-joined` |
@@ -107,7 +107,7 @@ Every figure below names the make target that measured it, and every one was mea
 ## Known issues
 
 - The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file, and the 1,024-tone synthesis by 14.5 ps, on the increment of a tracking counter (35.5 ps on the tree before the clean-up of the converter front end and the tone generator, although the register file did not change). The joined setup slack fell from 252.8 ps on release 1.0 to 78.1 ps, on a path from `u_time` through the register file's read select to `prdata`. In the layout `tbx_demod` keeps 0.7 ps of hold margin at BC and `tbx_tone` 3.0 ps.
-- The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved. The demodulator proof now takes about 193 s and the frame builder's stream proof about 174 s of their 240 s limit on a lightly loaded machine.
+- The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved.
 - The model leaves some register reads near a state change unchecked (`EPOCH`, `SWEEP_STATUS` and `TRACK_STATUS` bit 0 within 4 channel samples of a change, and the counters within 100 cycles of a possible event), and it does not model the wait of a table access to the active bank during a tracking pass, so the case generator refuses such a case. These waits are covered only by the register file's unit testbench.
 - The resonator plant can be calibrated only for symmetric or mildly lopsided notches, and a notch 3 bins wide saturates the error about 0.6 bin from resonance, so the closed-loop cases use notches 6 bins wide. No case runs the loop against a badly calibrated eta.
 - After a tracking landing and before the loop takes the first window from it, `TRACK_OFFSET` still shows the old offsets although the lanes already run on the new ones. This follows the specification, but software that reads in that gap sees the applied offset late.
@@ -123,7 +123,7 @@ Every figure below names the make target that measured it, and every one was mea
 - `monitor-switch` places every monitor settings write at its frame from the testbench's view of the record stream into the monitor, an internal signal of `tbx_top`. It does not check `GLITCHES` after such a write, and it runs only from reset on the RTL.
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
-- Under a heavy machine load the PPS qualifier proof and the frame builder's stream proof have taken up to 226 s and 218 s of their 240 s limit. On an idle machine they took 93 s and 130 s in the last CI run.
+- The four longest proofs (the frame builder's stream and order proofs, the demodulator and the PPS qualifier) took 79 s to 156 s of their 240 s limit in the CI run, four proofs at a time. At a machine load of 15 to 45 they ran past the limit, so CI needs a machine with its cores to itself.
 - CI has not been timed to its end since its targets run side by side. The clean-clone run of the new schedule shared the 8-core machine with other jobs at a load of 15 to 40. There the four longest proofs ran past their 240 s limit, and after 2,281 s the run had finished lint, elab and formal, 118 of 142 test targets, 30 of 169 mutants and 41 of 107 coverage runs, with no other failure. The old schedule took 2,330 s at a lower load. From the CPU time of the targets, about 9,000 s in all, an idle 8-core machine should take about 1,150 to 1,300 s, which has not been measured.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, took 80 minutes with three proofs at a time on a loaded machine (the longest, M52, 42 minutes) and is not part of CI.
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
