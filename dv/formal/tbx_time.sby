@@ -12,7 +12,9 @@ prove: depth 4
 
 [engines]
 prove: smtbmc yices
-cancel: abc pdr
+# Toggle off the anytime schedule that the engine sets, whose time slices made this proof take
+# from 8 s to past the limit on one model
+cancel: abc pdr -l
 landings: abc pdr
 
 [script]
