@@ -41,13 +41,13 @@ The proofs closest to the limit are listed below, from the CI run of release 1.1
    * - Proof
      - Time
    * - ``tbx_pkt stream``
-     - 156 s
+     - 129 s
    * - ``tbx_demod``
-     - 153 s
+     - 129 s
    * - ``tbx_pkt order``
-     - 119 s
+     - 99 s
    * - ``tbx_pps prove``
-     - 79 s
+     - 63 s
 
 In both forms a property has the same name, with the prefix ``p_`` in the harness and ``a_`` in the checker.
 
@@ -219,7 +219,7 @@ In simulation the frame bound is checked for a frame whose take finds ``tready``
      - no tracking change is in flight beside a host change or a return to OFF, and a tracking pass starts only while no change is pending, cancelled in that cycle or in flight, and no other pass runs or waits to land
      - ``tbx_regs protocol``
      - unbounded (PDR)
-     - 10 s
+     - 7 s
    * - ``request_alone``, ``in_flight_status``
      - the loop asks for a tracking pass only while no change of its own is in flight and no host change or return to OFF is pending, and ``TRACK_STATUS`` bit 1 is set only while a change is in flight
      - ``tbx_track``
@@ -229,12 +229,12 @@ In simulation the frame bound is checked for a frame whose take finds ``tready``
      - after a commit or a return to OFF in cycle t0, no word read by a tracking pass leaves the staging pass after t0, and every staging word leaves exactly 26 cycles after its read
      - ``tbx_regs protocol``
      - unbounded (PDR)
-     - 10 s
+     - 7 s
    * - ``no_landing_after_cancel``
      - after a cancel in channel sample m, no tracking landing happens at a start from m + 4 on, or at any start after a counter load, until a new tracking change is handed over after the host landing
      - ``tbx_time cancel``
      - unbounded (PDR)
-     - 44 s
+     - 5 s
    * - ``lockout_in_flight``, ``lockout_count``
      - the lockout equals a reference of the change in flight. It is set by the request with c* = K + 1 of the requesting window and ends exactly when the loop takes the first window, drained or discarded, that has the count c* or the clear tag.
      - ``tbx_track``
@@ -244,7 +244,7 @@ In simulation the frame bound is checked for a frame whose take finds ``tready``
      - a tracking pass that is not cancelled completes within T + 41 cycles of its request (49 at 8 tones)
      - ``tbx_regs pass``, 8 tones
      - unbounded (PDR)
-     - 35 s
+     - 23 s
    * - ``applied_at_landing``
      - p_t of a free, fixed tone, as stored and read as zero before its first write, changes only in the cycle after the loop takes a window that lands the change, where it takes a_t, or a clearing window, where it becomes zero
      - ``tbx_track``
@@ -254,9 +254,9 @@ In simulation the frame bound is checked for a frame whose take finds ``tready``
      - the change control sends a cancel only with a tracking change, hands on no tracking change from a cancel to the host landing, drops ``change_ready`` in the cycle after a cancel and never sends a change of both kinds. The sequencer proof assumes these four.
      - ``tbx_regs protocol``
      - unbounded (PDR)
-     - 10 s
+     - 7 s
 
-The times are those of the CI run of release 1.1, where the 17 proofs ran four at a time on an otherwise idle 8-core machine while the other CI targets took the remaining cores. In an earlier full run at a machine load of about 20 to 25 the pass time took 134 s, and at 16 tones it took 148 s. The sequencer's cancel task runs PDR without the anytime schedule that SymbiYosys sets for ``abc pdr`` (the engine line toggles it off again), because that schedule shares time between the properties by the clock. On one model it made the proof take from 8 s to past the 240 s limit from run to run, and one CI run of the release failed on it. Without it PDR finds an invariant of 18 clauses in under a second, and the task takes about 5 s. The change control is proved inside the register file, which issues its commits and returns to OFF, with the loop and the sequencer free. The sequencer proof is the same harness as its other task, because the sequencer does not depend on the tone count. The loop proof cuts the estimator's outputs (the decided offset, the estimate, the run and the three event flags), so they are free and the proof holds for every decision. The p_t of a tone is read from the state bank itself. The k-induction of the loop needs twelve helper properties, which are proved with the others: the drain, its markers and the request countdown keep their places, the value read for the watched tone equals the stored p_t at every stage up to the write-back, and the loop is not locked out between the take of a decided window and its request.
+The times are those of the CI run of release 1.1, where the 17 proofs ran four at a time on an otherwise idle 8-core machine while the other CI targets took the remaining cores. In an earlier full run at a machine load of about 20 to 25 the pass time took 134 s, and at 16 tones it took 148 s. The sequencer's cancel task runs PDR without the anytime schedule that SymbiYosys sets for ``abc pdr`` (the engine line toggles it off again), because that schedule shares time between the properties by the clock. On one model it made the proof take from 8 s to past the 240 s limit from run to run, and one CI run of the release failed on it. Without it PDR finds an invariant of 18 clauses in under a second, and the task took 5 s in the CI run. The change control is proved inside the register file, which issues its commits and returns to OFF, with the loop and the sequencer free. The sequencer proof is the same harness as its other task, because the sequencer does not depend on the tone count. The loop proof cuts the estimator's outputs (the decided offset, the estimate, the run and the three event flags), so they are free and the proof holds for every decision. The p_t of a tone is read from the state bank itself. The k-induction of the loop needs twelve helper properties, which are proved with the others: the drain, its markers and the request countdown keep their places, the value read for the watched tone equals the stored p_t at every stage up to the write-back, and the loop is not locked out between the take of a decided window and its request.
 
 The lockout ends within T + 4N + 119 cycles of the request while the engine runs, with no stop, no counter load and no cancel. That is 5,239 cycles at 1,024 tones and N = 1,024. The bound is composed of three steps, and only the first and the last are proved.
 
