@@ -134,4 +134,4 @@ Every figure below names the make target that measured it, and every one was mea
 - The tracking cases written for the loop's corner events run open loop in digital loopback with full `tready` and set their errors through eta, so their error values are approximate for the tone sets of other seeds. The per-tone region's busy span is checked only through the data a read returns.
 - Verilator places no line or branch point in a function of the package, so the arms of the shared sample clamp (`tbx_pkg`), which `unit-anly` takes, are not counted by `make coverage`.
 - The change control of the register file (`tbx_change`) computes the next value of the settings pending flag beside `tbx_settings`, tied to it by an assertion, where an output of `tbx_settings` could serve. Taking the flag from `tbx_settings` was tried and is cycle-identical (proved by a miter of the two settings units), but the 64-tone synthesis then missed the clock by 37.8 ps on the register file's read path, which it maps differently, so the change was not made.
-- Code repeated where one piece could serve: the mutant miters of M84 and M85 repeat their common part (about 60 lines). The tracking page `tbx_track_regs` repeats the offset decode, read select and counter read of the main and PPS pages in its own names, and the tracking unit testbenches repeat the vector-reading and watchdog parts of the other unit testbenches.
+- Code repeated where one piece could serve: the mutant miters of M84 and M85 repeat their common part (about 60 lines). The tracking page `tbx_track_regs` repeats the offset decode, read select and counter read of the main and PPS pages in its own names, and the tracking unit testbenches repeat the vector-reading and watchdog parts of the other unit testbenches. The five macro shells repeat their port lists around the shared model, and the formal harnesses and checkers of the tracking-change protocol repeat the port lists of the follower modules they share.
