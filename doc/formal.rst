@@ -256,7 +256,7 @@ In simulation the frame bound is checked for a frame whose take finds ``tready``
      - unbounded (PDR)
      - 7 s
 
-The times are those of the CI run of release 1.1, where the 17 proofs ran four at a time on an otherwise idle 8-core machine while the other CI targets took the remaining cores. In an earlier full run at a machine load of about 20 to 25 the pass time took 134 s, and at 16 tones it took 148 s. The sequencer's cancel task runs PDR without the anytime schedule that SymbiYosys sets for ``abc pdr`` (the engine line toggles it off again), because that schedule shares time between the properties by the clock. On one model it made the proof take from 8 s to past the 240 s limit from run to run, and one CI run of the release failed on it. Without it PDR finds an invariant of 18 clauses in under a second, and the task took 5 s in the CI run. The change control is proved inside the register file, which issues its commits and returns to OFF, with the loop and the sequencer free. The sequencer proof is the same harness as its other task, because the sequencer does not depend on the tone count. The loop proof cuts the estimator's outputs (the decided offset, the estimate, the run and the three event flags), so they are free and the proof holds for every decision. The p_t of a tone is read from the state bank itself. The k-induction of the loop needs twelve helper properties, which are proved with the others: the drain, its markers and the request countdown keep their places, the value read for the watched tone equals the stored p_t at every stage up to the write-back, and the loop is not locked out between the take of a decided window and its request.
+The times are those of the CI run of release 1.1, where the 17 proofs ran four at a time on an otherwise idle 8-core machine while the other CI targets took the remaining cores. In an earlier full run at a machine load of about 20 to 25 the pass time took 134 s, and at 16 tones it took 148 s. Every PDR task runs without the anytime schedule that SymbiYosys sets for ``abc pdr`` (each engine line toggles it off again), because that schedule shares time between the properties by the clock. On the model of the sequencer's cancel task it made the proof take from 8 s to past the 240 s limit from run to run, and one CI run of the release failed on it. Without it PDR finds an invariant of 18 clauses in under a second. The register file's pass-time proof, which took 12 s to 134 s with the schedule, took 13 s to 15 s in four runs without it, and ``wait_tight`` still fails as it must. The change control is proved inside the register file, which issues its commits and returns to OFF, with the loop and the sequencer free. The sequencer proof is the same harness as its other task, because the sequencer does not depend on the tone count. The loop proof cuts the estimator's outputs (the decided offset, the estimate, the run and the three event flags), so they are free and the proof holds for every decision. The p_t of a tone is read from the state bank itself. The k-induction of the loop needs twelve helper properties, which are proved with the others: the drain, its markers and the request countdown keep their places, the value read for the watched tone equals the stored p_t at every stage up to the write-back, and the loop is not locked out between the take of a decided window and its request.
 
 The lockout ends within T + 4N + 119 cycles of the request while the engine runs, with no stop, no counter load and no cancel. That is 5,239 cycles at 1,024 tones and N = 1,024. The bound is composed of three steps, and only the first and the last are proved.
 

@@ -4,7 +4,8 @@
 mode prove
 
 [engines]
-abc pdr
+# Toggle off the anytime schedule that the engine sets, as for the sequencer's cancel task
+abc pdr -l
 
 [script]
 read_slang -D SYNTHESIS tbx_pkg.sv tbx_desc_fifo.sv tbx_desc_fifo_formal.sv --top tbx_desc_fifo_formal

@@ -17,11 +17,12 @@ rejected: depth 4
 wait_tight: expect fail
 
 [engines]
-handshake: abc pdr
-wait: abc pdr
-wait_tight: abc pdr
-protocol: abc pdr
-pass: abc pdr
+# Toggle off the anytime schedule that the engine sets, as for the sequencer's cancel task
+handshake: abc pdr -l
+wait: abc pdr -l
+wait_tight: abc pdr -l
+protocol: abc pdr -l
+pass: abc pdr -l
 rejected: smtbmc yices
 
 [script]

@@ -15,7 +15,7 @@ prove: smtbmc yices
 # Toggle off the anytime schedule that the engine sets, whose time slices made this proof take
 # from 8 s to past the limit on one model
 cancel: abc pdr -l
-landings: abc pdr
+landings: abc pdr -l
 
 [script]
 prove: read_slang -D SYNTHESIS tbx_pkg.sv tbx_pps.sv tbx_time.sv tbx_landing_follower.sv tbx_time_formal.sv --top tbx_time_formal
