@@ -123,8 +123,8 @@ Every figure below names the make target that measured it, and every one was mea
 - `monitor-switch` places every monitor settings write at its frame from the testbench's view of the record stream into the monitor, an internal signal of `tbx_top`. It does not check `GLITCHES` after such a write, and it runs only from reset on the RTL.
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
-- The four longest proofs (the frame builder's stream and order proofs, the demodulator and the PPS qualifier) took 63 s to 129 s of their 240 s limit in the CI run, four proofs at a time.
-- CI passed from a clean clone with an empty HOME in 865 s on this 8-core machine with no other job running (lint 41 s, test 706 s, elab 10 s, coverage 863 s, formal 141 s and mutants 793 s side by side, 6,311 s of CPU). It needs the machine to itself: at a load of 15 to 45 from other jobs the four longest proofs ran past their limit. An earlier run of the release tree failed when the sequencer's cancel proof ran past its limit, because PDR's anytime schedule shares time between properties by the clock. Every PDR proof now runs without the schedule (`doc/formal.rst`). The mutants start late in the schedule, once the suites release their slots.
+- The four longest proofs (the frame builder's stream and order proofs, the demodulator and the PPS qualifier) took 63 s to 129 s of their 240 s limit in one CI run and 107 s to 219 s in the next, on the same idle machine with four proofs at a time. The two slowest are close to their limit.
+- CI passed from a clean clone with an empty HOME in 865 s on this 8-core machine with no other job running (lint 41 s, test 706 s, elab 10 s, coverage 863 s, formal 141 s and mutants 793 s side by side, 6,311 s of CPU), and in 1,007 s (7,468 s of CPU) on the last commit, which changed only the PDR engine options and the docs. It needs the machine to itself: at a load of 15 to 45 from other jobs the four longest proofs ran past their limit. An earlier run of the release tree failed when the sequencer's cancel proof ran past its limit, because PDR's anytime schedule shares time between properties by the clock. Every PDR proof now runs without the schedule (`doc/formal.rst`). The mutants start late in the schedule, once the suites release their slots.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, took 80 minutes with three proofs at a time on a loaded machine (the longest, M52, 42 minutes) and is not part of CI.
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only. M201 is proved on the tone estimator alone, and that `tbx_track` stores and returns its estimate unchanged rests on reading the code.
