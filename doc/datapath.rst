@@ -240,7 +240,7 @@ Every completed window yields one frame on AXI4-Stream, unless it is dropped. Ea
    * - 20
      - window flags (bits 0 to 2 of the flag byte)
    * - 21
-     - record format (0, or 1 while the tracking loop is on)
+     - record format (0, or 1 while the tracking loop is on); 2 marks an event frame (see Photon-pulse capture)
    * - 22 to 23
      - sweep index
    * - 24 to 31
@@ -363,7 +363,7 @@ Records
 
 While the monitor is disabled for a frame, its records leave with bits 4 to 6 clear and I and Q unchanged, and no state changes.
 
-While it is enabled, a record is unusable when any of bits 0 to 3 or bit 7 of its merged flag byte is set (over-range, clip, reconfiguration, saturation or retune). An unusable record leaves with bits 4 to 6 clear and I and Q unchanged, and leaves its tone's state, fresh bit included, as it was, except that a record with bit 7 sets the tone's re-seed bit.
+While it is enabled, a record is unusable when any of bits 0 to 3 or bit 7 of its merged flag byte is set (over-range, clip, reconfiguration, saturation or retune), or when it is a pulse record (see Photon-pulse capture). An unusable record leaves with bits 4 to 6 clear and I and Q unchanged, and leaves its tone's state, fresh bit included, as it was, except that a record with bit 7 or a pulse record sets the tone's re-seed bit.
 
 Every other record is usable. Each usable record of tone t, with values x_I and x_Q, is handled by the first rule that applies:
 
@@ -488,7 +488,7 @@ With I and Q of the record, p the offset in force, and the settings S (scale shi
 
 1. zs = (sat16(I >>> S), sat16(Q >>> S)).
 2. e = sat16(rnd(re(eta_t) x im(zs) + im(eta_t) x re(zs), 14)). This is Im(eta_t x zs), formed exactly, in 1/256 bin of detuning of the tone below its resonance.
-3. The record is usable when the tone's loop is enabled, bits 0 to 3 of its flag byte are clear (over-range, clip, reconfiguration, saturation), it does not carry bit 7, and |e| <= L.
+3. The record is usable when the tone's loop is enabled, bits 0 to 3 of its flag byte are clear (over-range, clip, reconfiguration, saturation), it does not carry bit 7, it is not a pulse record (see Photon-pulse capture), and |e| <= L.
 4. A record that fails only the last test is an outlier. It is counted in ``TRACK_OUTLIERS`` and r_t = min(r_t + 1, 255). When R is not zero and r_t >= R, the record is taken anyway: it is counted in ``TRACK_REACQUIRES``, r_t = 0, and f_t is re-seeded as f_t = clamp(256 p + e). Otherwise the outlier changes nothing else.
 5. A usable record sets r_t = 0 and f_t = clamp(f_t + rnd(256 p + e - f_t, G)).
 6. A record that fails any other test changes nothing.
@@ -551,3 +551,171 @@ While the loop is on for a window, each tone record has 12 bytes: I (4 bytes), Q
      - CRC-32 of bytes 0 to 43 + 12T
 
 A frame of record format 1 has 3 + 3T/4 beats (771 at 1,024 tones, 51 at 64). Byte 21 of the header is the record format in both formats. The frame FIFO holds one frame of 771 beats at 1,024 tones (51 at 64), the longer of the two formats.
+
+Photon-pulse capture
+--------------------
+
+A photon or a cosmic ray absorbed in a resonator shifts its resonance for a short time, with a fast rise and a decay over a few to a few hundred windows. In capture mode the block watches the resonance position of every enabled tone window by window, triggers on a pulse, follows it to its end and sends one event per pulse: the tone, the window in which it started, its height, the window of its peak, its area and the baseline it rose from. The events of each window leave in an event frame, beside the window frames or instead of them. Capture runs in ``tbx_pulse``, which works on the drained pairs in lock step with ``tbx_track``, and ``tbx_event``, which stores the events and applies the coincidence veto. With capture off, every frame, register value and landing is as it would be without it.
+
+Capture setting
+~~~~~~~~~~~~~~~
+
+The capture setting (``CAPTURE_MODE``) has a mode, OFF or ON, and an output select:
+
+* WINDOWS: window frames only,
+* BOTH: window frames and event frames,
+* EVENTS: event frames only.
+
+The capture setting is a setting and follows the rules of Settings changes. While the engine is idle and no settings are pending it applies to the next start, and otherwise it is held and lands at the first window start at or after the write's decision index with a new epoch, together with any other pending settings. Every window carries in its descriptor the capture setting in force at its start, so the stream changes kind only at an epoch boundary. Capture is on for a window when its mode is ON.
+
+Per-tone parameters and state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each tone t has two parameters, written by the host in the per-tone capture region:
+
+* T_t, the threshold, a 16-bit unsigned number in 1/256 bin,
+* the capture enable of the tone.
+
+Both are zero after reset. The capture state of tone t is
+
+* the baseline b_t, a 32-bit signed number in units of 2^-20 bin (1/256 bin with 12 more fraction bits),
+* the phase: WARMUP, IDLE, ACTIVE or HOLDOFF,
+* a count c_t (0 to 255), used by each phase as given below,
+* the pulse fields: trigger sequence number (16 bits), peak (16-bit unsigned), peak position (8 bits), area (32-bit unsigned), and the flagged and retuned bits.
+
+After reset and after a clearing every tone is in WARMUP with c_t = 0. The other fields are then unused until they are written, so they need no reset value, and they read as zero.
+
+Settings
+~~~~~~~~
+
+The capture settings are the polarity s (+1 or -1), the baseline gain shift G_b (0 to 12), the end shift R (0 to 15), the hold-off H (0 to 255 records), the maximum length L (2 to 255 records), the warm-up W (1 to 255 usable records, where 0 counts as 1), the coincidence limit C (0 to 4,095) and the veto enable. The interface chapter gives their registers and reset values. A write that completes in cycle c applies to every window whose drain starts in cycle c + 1 or later, and to no window before it. A write of the threshold or the capture enable of a tone applies the same way.
+
+Measurement and deviation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Capture uses the measurement that the tracking loop forms for each record of each window, whatever the tracking mode:
+
+* m = 256 p + e, a 20-bit signed number in 1/256 bin,
+
+with e = sat16(rnd(re(eta_t) x im(zs) + im(eta_t) x re(zs), 14)) from the tone's eta_t and zs = (sat16(I >>> S), sat16(Q >>> S)) as in Measurement under Resonance tracking, S from ``TRACK_SCALE``, and p the offset in force for the record (zero while the loop is off). m is the resonance position relative to the table word, and it does not move when the loop retunes the tone. A tone whose eta_t is zero has m = 256 p.
+
+With the integer baseline bi = rnd(b_t, 12), the deviation of a record is
+
+* d = s x (m - bi), exact (22-bit signed).
+
+A resonance moves down in frequency when a photon is absorbed, so s = -1 is the usual setting.
+
+A record of tone t is usable for capture when the tone's capture enable is set, bits 0 to 3 of its flag byte are clear (over-range, clip, reconfiguration, saturation) and it does not carry bit 7 (retune).
+
+Per-tone rules
+~~~~~~~~~~~~~~
+
+Each drained window with capture on passes every tone's record through the rules below, once, in the tone's current phase. A window with capture off changes no capture state, apart from a clearing (below).
+
+1. WARMUP: a usable record with c_t = 0 seeds the baseline, b_t = m x 2^12. A usable record with c_t > 0 updates it, b_t = b_t + rnd(m x 2^12 - b_t, G_b). Either way c_t = c_t + 1, and when c_t reaches W the tone goes to IDLE with c_t = 0. An unusable record changes nothing. No record triggers during warm-up.
+2. IDLE: a usable record with d > T_t triggers a pulse. The tone goes to ACTIVE with c_t = 1, trigger sequence number = the low 16 bits of the window's sequence number, peak = min(d, 65,535), peak position 0, area = d, and the flagged and retuned bits clear, and a trigger is counted. Any other usable record updates the baseline as in rule 1. An unusable record changes nothing.
+3. ACTIVE: every record, usable or not, gives the length n = c_t + 1. A usable record with d > (T_t >> R) adds d to the area (saturating at 2^32 - 1), and when d is greater than the peak, the peak becomes min(d, 65,535) and the peak position n - 1. An unusable record sets the flagged bit when any of bits 0 to 3 of its flag byte is set and the retuned bit when it carries bit 7. Then the pulse ends when the record is usable with d <= (T_t >> R), or when n = L (the event is then truncated). Otherwise c_t = n and the tone stays ACTIVE.
+4. End: the pulse is sent as an event with length n. After a truncated pulse the tone goes to WARMUP with c_t = 0 and a truncation is counted, so a lasting step of the resonance gets a new baseline instead of triggering for ever. Otherwise it goes to HOLDOFF with c_t = H, or to IDLE when H = 0.
+5. HOLDOFF: every record gives c_t = c_t - 1, and the tone goes to IDLE when c_t reaches 0.
+
+The baseline does not move from the trigger to the end of the hold-off, so the event reports the baseline the pulse rose from, bi at the trigger. Every sum and difference above is exact.
+
+Pulse records
+~~~~~~~~~~~~~
+
+A record is a pulse record when its tone is ACTIVE or in HOLDOFF as the record arrives, or when it triggers. The trigger record, every record of the pulse including the one that ends it, and the H hold-off records are pulse records. Records in WARMUP are not.
+
+The tracking loop neither uses a pulse record nor counts it as an outlier. In step 3 of Measurement under Resonance tracking, a pulse record is not usable and not an outlier, whatever |e| is, so a pulse never moves a tone, never counts toward a re-acquisition and never changes f_t. The pulse bit travels with the record to the quality monitor, which treats a pulse record like a record with bit 7 (see Records under Quality monitor statistics): no update, no glitch decision, no substitution, and the tone's re-seed bit is set. The pulse bit is not sent in the frames.
+
+With capture off for a window, no record of it is a pulse record.
+
+Clearing
+~~~~~~~~
+
+When a drained window is first-of-epoch, every tone's capture state is cleared to WARMUP with c_t = 0 before its records are used, whatever the window's capture setting. Every tone that was ACTIVE is counted as an aborted pulse, and its event is not sent. A tracking landing is not an epoch and keeps the capture state. Windows that are aborted or discarded change no capture state.
+
+Events
+~~~~~~
+
+An event is 16 bytes, one beat, little-endian:
+
+.. list-table:: Event layout
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 1
+     - [9:0] tone, [11:10] zero, [12] truncated, [13] flagged, [14] retuned, [15] coincident
+   * - 2 to 3
+     - low 16 bits of the trigger window's sequence number
+   * - 4
+     - length n in records
+   * - 5
+     - peak position, the record of the peak counted from the trigger record as 0
+   * - 6 to 7
+     - peak, 16-bit unsigned, in 1/256 bin
+   * - 8 to 11
+     - area, 32-bit unsigned, in 1/256 bin
+   * - 12 to 15
+     - baseline bi at the trigger, 32-bit signed, in 1/256 bin
+
+The events of a window are those that end in its records. They are held in tone order. A window holds at most E_max events (256 at 1,024 tones, 16 at 64). The events of a window beyond E_max are lost and counted, in tone order, and the state of their tones moves on as if they had been sent. Every tone's event ends at least one window after its trigger, because L >= 2.
+
+Coincidence
+~~~~~~~~~~~
+
+A cosmic ray hits many resonators at once, and their pulses cross the threshold in the window of the hit or the next one. Let n_S be the number of triggers in the records of the completed window with sequence number S (zero for a window with capture off, and for sequence numbers below zero). When the drain of window S + 1 ends, window S is marked coincident when n_S + n_(S-1) > C or n_S + n_(S+1) > C, with C in force for the drain of window S + 1, and a coincident window is counted. The marks are kept for the last 256 sequence numbers.
+
+Each event carries the coincident bit of its trigger window's mark, whatever the veto enable. When the veto is on for the drain of the event's own window, an event whose trigger window is coincident is vetoed: it is not sent and it is counted as vetoed. Its tone still runs through ACTIVE and HOLDOFF, so the tail of the pulse never triggers again and the loop is held for the whole hit. A vetoed event still occupies room among the window's E_max. Because an event ends at least one window after its trigger, the mark of its trigger window is final when its own window's drain ends.
+
+Event frames
+~~~~~~~~~~~~
+
+While capture is on for a window, the window yields exactly one event frame, whether or not it holds events, so that you can tell a quiet window from a lost frame. Aborted and discarded windows yield none. An event frame has the header of the window frame with byte 21 = 2, and then one beat per sent event, in tone order, and a trailer:
+
+.. list-table:: Event frame layout
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 23
+     - header as in the frame layout of Frames (sequence number, epoch, timestamp, N, tone count, window flags, sweep index), with byte 21 = 2
+   * - 24 to 25
+     - E, the number of events in the frame
+   * - 26 to 27
+     - events of the window lost beyond E_max
+   * - 28 to 29
+     - events of the window vetoed
+   * - 30 to 31
+     - triggers of the window, n_S
+   * - 32 + 16k to 47 + 16k
+     - event k, k = 0 to E - 1
+   * - 32 + 16E to 43 + 16E
+     - zero
+   * - 44 + 16E to 47 + 16E
+     - CRC-32 of bytes 0 to 43 + 16E, as in Frames
+
+An event frame has 3 + E beats. The events vetoed field is zero while the veto is off. The window flags are those of the window frame.
+
+Event store and drops
+~~~~~~~~~~~~~~~~~~~~~
+
+``tbx_event`` holds the events of three windows in three banks. A bank fills during the drain of its window, from cycle c_d to cycle t_r, then waits, and is read while its event frame is written into the frame FIFO. A bank being read is never the one being filled, so a started event frame always completes with its own window's events. In cycle c_d of each drain with capture on, the window takes a free bank. When no bank is free, the oldest event frame that has not started is dropped whole and its bank is taken, and the drop is counted in ``CAPTURE_DROPS``. Its sequence number is then missing from the event-frame stream.
+
+Output order
+~~~~~~~~~~~~
+
+The window frames keep the rules of Frames. Every frame, of either kind, starts only when every beat of the frame before it has left the frame FIFO, so a started frame always completes. An event frame can start from cycle t_r + 1 of its window. Frames leave in window order, and for one window the window frame goes before the event frame: when the next frame is chosen, the waiting frame with the lower sequence number goes first, and a window frame goes before an event frame of the same sequence number.
+
+While the output select of a window is EVENTS, its window frame is suppressed. The quality monitor still processes the window's records, so its statistics stay current, but no beat of the window frame enters the FIFO. A suppressed window frame is not a drop and is not counted in ``DROPS``. A window frame and its event frame keep their own drop rules and counters, so the sequence numbers of each kind are contiguous apart from counted drops and, for window frames in EVENTS mode, suppressed windows.
+
+At N = 1,024 and 50% random ready, with up to 64 events a window, an event frame leaves before the next window frame can start, so the output-path target holds in BOTH mode. An event frame's last beat then leaves within about 2,400 cycles of its window's end at the demodulators. Above about 200 events a window in BOTH mode with record format 1, frames are dropped and counted.
+
+Capture timing
+~~~~~~~~~~~~~~
+
+``tbx_pulse`` takes the pairs of every drain in the cycles in which ``tbx_track`` takes them and finishes every write-back of a drain before cycle t_r, and so does ``tbx_track``. The tracking pass, its landing and the per-tone tracking region keep the cycles given under Resonance tracking in every mode, capture on or off.
+
+The per-tone capture region shares the capture memory with the drain. It is busy from cycle c_d - 4 to cycle t_r of every drain. An access to the region completes within 4 cycles of its access phase when the region is not busy, and within 4 cycles of the end of the busy span otherwise, so it never waits more than T/2 + 32 cycles. A read returns the values after every window that capture has taken before the access completes.
+
+The triggers, truncations and lost events of a window are counted by cycle t_r of its drain, and aborted pulses in cycle c_d of the clearing window. A coincident window is counted by cycle t_r of the drain that marks it. Sent and vetoed events are counted as the event frame is read from its bank, by the cycle in which its trailer enters the FIFO.

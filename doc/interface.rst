@@ -309,6 +309,11 @@ Register map
      - RO
      - 0
      - [15:0] sweep index of windows now starting, [16] sweep running, [17] late step since the last GO
+   * - 0x4000
+     - ``CAPTURE_TONE``
+     - RW
+     - 0
+     - per-tone capture region, see Capture registers
    * - 0x8000
      - ``TABLE``
      - RW
@@ -613,6 +618,160 @@ Tracking requests that meet
    * - return to OFF while a tracking change is in flight
      - the tracking change is cancelled as by a commit, and the return to OFF lands with a new epoch and clears the loop
 
+Capture registers
+-----------------
+
+Photon-pulse capture has its own page at 0x280 to 0x2FF. Its rules are in the datapath chapter under Photon-pulse capture. Other offsets of the page are unmapped.
+
+.. list-table:: Capture registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x280
+     - ``CAPTURE_MODE``
+     - RW
+     - 0
+     - [0] mode (0 OFF, 1 ON), [5:4] output select (0 WINDOWS, 1 BOTH, 2 EVENTS); reads the value written last
+   * - 0x284
+     - ``CAPTURE_STATUS``
+     - RO
+     - 0
+     - [0] capture on for windows now starting, [5:4] output select of windows now starting
+   * - 0x288
+     - ``CAPTURE_CONTROL``
+     - RW
+     - 0x00001401
+     - [0] negative polarity (s = -1 when set), [1] veto enable, [11:8] baseline gain shift G_b (0 to 12), [15:12] end shift R
+   * - 0x28C
+     - ``CAPTURE_TIMING``
+     - RW
+     - 0x00104004
+     - [7:0] hold-off H, [15:8] maximum length L (2 to 255), [23:16] warm-up W (0 counts as 1)
+   * - 0x290
+     - ``CAPTURE_COINCIDENCE``
+     - RW
+     - 0x00000010
+     - [11:0] coincidence limit C
+   * - 0x2A0
+     - ``CAPTURE_TRIGGERS``
+     - RW
+     - 0
+     - pulses triggered
+   * - 0x2A4
+     - ``CAPTURE_EVENTS``
+     - RW
+     - 0
+     - events sent in event frames
+   * - 0x2A8
+     - ``CAPTURE_LOST``
+     - RW
+     - 0
+     - events lost beyond E_max
+   * - 0x2AC
+     - ``CAPTURE_VETOED``
+     - RW
+     - 0
+     - events vetoed
+   * - 0x2B0
+     - ``CAPTURE_ABORTED``
+     - RW
+     - 0
+     - pulses aborted by a clearing window
+   * - 0x2B4
+     - ``CAPTURE_TRUNCATED``
+     - RW
+     - 0
+     - pulses ended at the maximum length
+   * - 0x2B8
+     - ``CAPTURE_COINCIDENT``
+     - RW
+     - 0
+     - windows marked coincident
+   * - 0x2BC
+     - ``CAPTURE_DROPS``
+     - RW
+     - 0
+     - event frames dropped whole
+
+``FRAMES`` counts frames of both kinds. ``CAPTURE_STATUS`` takes its new value in the first cycle of the channel sample of the start at which the capture setting lands, as ``EPOCH`` does. ``STATUS`` bit 9 (settings pending) shows a held capture setting like any other setting. ``CAPTURE_CONTROL``, ``CAPTURE_TIMING`` and ``CAPTURE_COINCIDENCE`` apply as the datapath chapter states under Settings, from the first drain that starts after the write.
+
+The eight counters follow the rules of the counters in the register map, except that ``CAPTURE_TRIGGERS``, ``CAPTURE_TRUNCATED`` and ``CAPTURE_LOST`` can count two in one cycle, because capture takes two tones a cycle, and ``CAPTURE_ABORTED`` counts every aborted pulse of a clearing window in one cycle. A clearing write in a cycle with events reads the number of those events.
+
+Per-tone capture region
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The per-tone capture region holds four words for each tone t at 0x4000 + 16t, for t below the tone count. Other addresses from 0x4000 to 0x7FFF are unmapped.
+
+.. list-table:: Per-tone capture words
+   :header-rows: 1
+
+   * - Word
+     - Access
+     - Reset
+     - Fields
+   * - 0 (``CAPTURE_THRESHOLD``)
+     - RW
+     - 0
+     - [15:0] threshold T_t in 1/256 bin
+   * - 1 (``CAPTURE_ENABLE``)
+     - RW
+     - 0
+     - [0] capture enable of tone t
+   * - 2 (``CAPTURE_BASELINE``)
+     - RO
+     - 0
+     - baseline b_t, 32-bit signed, in 2^-20 bin
+   * - 3 (``CAPTURE_STATE``)
+     - RO
+     - 0
+     - [1:0] phase (0 WARMUP, 1 IDLE, 2 ACTIVE, 3 HOLDOFF), [15:8] count c_t
+
+Every access to the region waits as the datapath chapter states under Capture timing, at most T/2 + 32 cycles. A write of word 2 or 3 is rejected with ``ADDRESS``. Word 2 and word 3 read as zero while the tone is in WARMUP with c_t = 0, and word 2 reads b_t otherwise.
+
+Capture requests that are rejected
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Error bit
+   * - ``CAPTURE_MODE`` written with output select 3, or with mode OFF and an output select other than WINDOWS
+     - ``VALUE_REJECTED``
+   * - ``CAPTURE_CONTROL`` written with G_b above 12
+     - ``VALUE_REJECTED``
+   * - ``CAPTURE_TIMING`` written with a maximum length below 2
+     - ``VALUE_REJECTED``
+
+These rows come after the ``PPS`` rows of the table of rejected requests, in the order given. A rejected write changes nothing but its error bit. Capture and the sweep and tracking loop do not exclude each other.
+
+Capture requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``CAPTURE_MODE`` written while idle, no settings pending
+     - the setting is in force from the next start
+   * - ``CAPTURE_MODE`` written while running, or while settings are pending
+     - held, and it lands with the other settings at the first start at or after the write's decision index, with a new epoch
+   * - capture settings or per-tone writes during a drain
+     - they apply from the next drain
+   * - tracking landing during a pulse
+     - the pulse goes on; the moved tone's records around the landing carry bit 7, are unusable for capture and set the event's retuned bit
+   * - window start that begins an epoch while pulses are active
+     - the first drained window of the new epoch clears capture, and the active pulses are counted as aborted
+   * - event frame waiting when a drain with capture on finds no free bank
+     - the oldest event frame that has not started is dropped whole and counted in ``CAPTURE_DROPS``
+   * - reset in mid-capture
+     - every capture register, counter and tone state returns to its reset value, and no event frame is sent
+
 Changes
 -------
 
@@ -718,4 +877,4 @@ Requests that meet
 AXI4-Stream output
 ------------------
 
-``axis_tvalid`` never waits for ``axis_tready``, and while ``axis_tvalid`` is high without ``axis_tready`` the beat holds still. Frames follow each other whole, in sequence-number order.
+``axis_tvalid`` never waits for ``axis_tready``, and while ``axis_tvalid`` is high without ``axis_tready`` the beat holds still. Frames follow each other whole, in sequence-number order. While capture is on, the event frame of a window follows its window frame, as the datapath chapter states under Output order.

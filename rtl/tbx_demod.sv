@@ -288,7 +288,8 @@ module tbx_demod
           win_flags: '0,
           sweep: desc_head.sweep,
           first: desc_head.first,
-          format: desc_head.tag.track
+          format: desc_head.tag.track,
+          capture: desc_head.capture
       };
     end
     if (flags_final) begin

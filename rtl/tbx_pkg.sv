@@ -8,12 +8,19 @@ package tbx_pkg;
     int unsigned taps;
     int unsigned delay_depth;
     int unsigned desc_depth;
+    int unsigned event_max;
   } cfg_t;
 
   // Both builds are declared in each, so one of them is always unused there
   /* verilator lint_off UNUSEDPARAM */
-  localparam cfg_t CFG_PRODUCT = '{tones: 1024, taps: 8, delay_depth: 256, desc_depth: 4};
-  localparam cfg_t CFG_SMALL = '{tones: 64, taps: 8, delay_depth: 256, desc_depth: 4};
+  localparam cfg_t CFG_PRODUCT = '{
+      tones: 1024,
+      taps: 8,
+      delay_depth: 256,
+      desc_depth: 4,
+      event_max: 256
+  };
+  localparam cfg_t CFG_SMALL = '{tones: 64, taps: 8, delay_depth: 256, desc_depth: 4, event_max: 16};
   /* verilator lint_on UNUSEDPARAM */
 
   // Build selected by the file list
@@ -85,6 +92,25 @@ package tbx_pkg;
   localparam int unsigned TRACK_BOUND_BITS = 10;
   localparam int unsigned RECORD_OFFSET_BITS = 16;
 
+  // Photon-pulse capture
+  // tbx_track hands the measurement of a drained pair to tbx_pulse STAGE_MEASURE cycles after the
+  // pair left the dump registers, and takes its pulse bits PULSE_LEAD cycles after that.
+  localparam int unsigned STAGE_MEASURE = 8;
+  localparam int unsigned PULSE_LEAD = 2;
+  localparam int unsigned MEASURE_BITS = 20;
+  localparam int unsigned BASELINE_FRACTION_BITS = 12;
+  localparam int unsigned BASELINE_BITS = 32;
+  localparam int unsigned THRESHOLD_BITS = 16;
+  localparam int unsigned PULSE_COUNT_BITS = 8;
+  localparam int unsigned PEAK_BITS = 16;
+  localparam int unsigned AREA_BITS = 32;
+  localparam int unsigned EVENT_SEQ_BITS = 16;
+  localparam int unsigned HISTORY_BITS = 8;
+  localparam int unsigned COINCIDENCE_BITS = 12;
+  localparam int unsigned EVENT_COUNT_BITS = 16;
+  localparam int unsigned GAIN_SHIFT_MAX = 12;
+  localparam int unsigned LENGTH_MIN = 2;
+
   // Flag byte
   localparam int unsigned FLAG_OVERRANGE = 0;
   localparam int unsigned FLAG_CLIP = 1;
@@ -115,6 +141,27 @@ package tbx_pkg;
     TRACK_RUN  = 2'd1,
     TRACK_HOLD = 2'd2
   } track_mode_e;
+
+  // Capture output select
+  typedef enum logic [1:0] {
+    OUTPUT_WINDOWS = 2'd0,
+    OUTPUT_BOTH    = 2'd1,
+    OUTPUT_EVENTS  = 2'd2
+  } output_sel_e;
+
+  // Capture phase of a tone
+  typedef enum logic [1:0] {
+    PHASE_WARMUP  = 2'd0,
+    PHASE_IDLE    = 2'd1,
+    PHASE_ACTIVE  = 2'd2,
+    PHASE_HOLDOFF = 2'd3
+  } capture_phase_e;
+
+  // Capture setting of a window, taken at its start
+  typedef struct packed {
+    logic        on;
+    output_sel_e output_sel;
+  } capture_tag_t;
 
   // Samples
   typedef struct packed {
@@ -233,6 +280,7 @@ package tbx_pkg;
     logic [SWEEP_BITS-1:0]  sweep;
     logic                   first;
     track_tag_t             tag;
+    capture_tag_t           capture;
   } desc_t;
 
   // Frame header as handed to the output path
@@ -245,6 +293,7 @@ package tbx_pkg;
     logic [SWEEP_BITS-1:0]  sweep;
     logic                   first;
     logic                   format;
+    capture_tag_t           capture;
   } frame_hdr_t;
 
   // Tone record stream
@@ -257,6 +306,7 @@ package tbx_pkg;
     logic signed [ACC_BITS-1:0]           q;
     logic [7:0]                           flags;
     logic signed [RECORD_OFFSET_BITS-1:0] offset;
+    logic                                 pulse;
   } rec_t;
 
   // Dumped accumulators of one tone
@@ -285,6 +335,7 @@ package tbx_pkg;
   } drain_pair_t;
 
   typedef struct packed {
+    logic                                 pulse;
     logic                                 retune;
     logic signed [RECORD_OFFSET_BITS-1:0] offset;
     acc_result_t                          acc;
@@ -351,6 +402,114 @@ package tbx_pkg;
     logic [1:0]                          bound_hits;
   } track_status_t;
 
+  // Loop to capture, one pair STAGE_MEASURE cycles after it left the dump registers
+  // meas: 256 p + e of the tone, retune: the record carries bit 7
+  typedef struct packed {
+    logic                           retune;
+    logic signed [MEASURE_BITS-1:0] meas;
+  } pulse_meas_t;
+
+  typedef struct packed {
+    logic        valid;
+    pulse_meas_t high;
+    pulse_meas_t low;
+  } pulse_in_t;
+
+  // Capture to loop, PULSE_LEAD cycles after the measurement: the records are pulse records
+  typedef struct packed {
+    logic valid;
+    logic high;
+    logic low;
+  } pulse_bits_t;
+
+  // One event as the capture unit emits it
+  typedef struct packed {
+    logic [TONE_INDEX_BITS-1:0]       tone;
+    logic [EVENT_SEQ_BITS-1:0]        trigger_seq;
+    logic [PULSE_COUNT_BITS-1:0]      length;
+    logic [PULSE_COUNT_BITS-1:0]      peak_pos;
+    logic                             truncated;
+    logic                             flagged;
+    logic                             retuned;
+    logic [PEAK_BITS-1:0]             peak;
+    logic [AREA_BITS-1:0]             area;
+    logic signed [BASELINE_BITS-1:0]  baseline;
+  } event_t;
+
+  // Capture to event store, one drained pair a cycle, pair markers for every drained window
+  // triggers: records of the pair that triggered, 0 to 2
+  typedef struct packed {
+    logic       valid;
+    logic       first;
+    logic       last;
+    logic [1:0] triggers;
+    logic       low_valid;
+    logic       high_valid;
+    event_t     low;
+    event_t     high;
+  } event_pair_t;
+
+  // Capture settings, taken at each drain start
+  typedef struct packed {
+    logic                        negative;
+    logic                        veto;
+    logic [3:0]                  gain;
+    logic [3:0]                  end_shift;
+    logic [PULSE_COUNT_BITS-1:0] holdoff;
+    logic [PULSE_COUNT_BITS-1:0] max_length;
+    logic [PULSE_COUNT_BITS-1:0] warmup;
+    logic [COINCIDENCE_BITS-1:0] coincidence;
+  } capture_cfg_t;
+
+  // Register file to capture: settings and the per-tone capture region, word 0 to 3 of a tone
+  typedef struct packed {
+    capture_cfg_t               cfg;
+    logic                       region_access;
+    logic                       region_write;
+    logic [TONE_INDEX_BITS-1:0] region_tone;
+    logic [1:0]                 region_word;
+    logic [APB_DATA_BITS-1:0]   region_wdata;
+  } capture_ctl_t;
+
+  // Capture to register file
+  // aborted: pulses aborted by a clearing window, counted in one cycle
+  typedef struct packed {
+    logic                       region_done;
+    logic [APB_DATA_BITS-1:0]   region_rdata;
+    logic [1:0]                 triggers;
+    logic [1:0]                 truncated;
+    logic [TONE_INDEX_BITS:0]   aborted;
+  } capture_status_t;
+
+  // Event store to register file, each a count of this cycle
+  typedef struct packed {
+    logic       sent;
+    logic [1:0] lost;
+    logic       vetoed;
+    logic       coincident;
+    logic       drop;
+  } event_status_t;
+
+  // Header of an event frame
+  typedef struct packed {
+    frame_hdr_t                  hdr;
+    logic [EVENT_COUNT_BITS-1:0] events;
+    logic [EVENT_COUNT_BITS-1:0] lost;
+    logic [EVENT_COUNT_BITS-1:0] vetoed;
+    logic [EVENT_COUNT_BITS-1:0] triggers;
+  } event_hdr_t;
+
+  // Event frame stream to the frame builder
+  // head carries the header, and each later item with beat set carries one event in its
+  // 16-byte layout; last marks the final item, which is the head for an empty frame
+  typedef struct packed {
+    logic                 valid;
+    logic                 head;
+    logic                 last;
+    event_hdr_t           hdr;
+    logic [AXIS_BITS-1:0] beat;
+  } event_stream_t;
+
   // Sequencer requests and status
   typedef struct packed {
     logic                   start;
@@ -365,6 +524,7 @@ package tbx_pkg;
     logic                   change_off;
     logic                   change_cancel;
     logic                   track_on_next;
+    capture_tag_t           capture_next;
   } time_req_t;
 
   typedef struct packed {
@@ -379,6 +539,7 @@ package tbx_pkg;
     logic [TIME_BITS-1:0]   count;
     logic                   track_landed;
     logic                   track_on;
+    capture_tag_t           capture;
   } time_rsp_t;
 
   // Sweep sequencer interface
@@ -413,10 +574,12 @@ package tbx_pkg;
     logic                     write_gain;
     logic                     write_phase;
     logic                     write_track;
+    logic                     write_capture;
     logic [HEADROOM_BITS-1:0] headroom;
     fe_cfg_t                  fields;
     logic                     track;
     logic                     track_clear;
+    capture_tag_t             capture;
     seq_state_e               state;
     logic                     landed;
     logic                     cs_first;
@@ -427,10 +590,12 @@ package tbx_pkg;
     logic [HEADROOM_BITS-1:0] headroom_written;
     fe_cfg_t                  fe_written;
     logic                     track_written;
+    capture_tag_t             capture_written;
     logic                     pending;
     logic [HEADROOM_BITS-1:0] headroom;
     fe_cfg_t                  fe_cfg;
     logic                     track;
+    capture_tag_t             capture;
   } settings_rsp_t;
 
   typedef struct packed {
@@ -579,6 +744,11 @@ package tbx_pkg;
 
   function automatic int unsigned frame_beats_tracked(int unsigned tones);
     return 2 + (12 * tones) / AXIS_BYTES + 1;
+  endfunction
+
+  // Longest event frame
+  function automatic int unsigned event_frame_beats(int unsigned events);
+    return 2 + events + 1;
   endfunction
 
 endpackage

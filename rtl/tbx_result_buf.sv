@@ -203,7 +203,8 @@ module tbx_result_buf
           i: rec_result.acc.i,
           q: rec_result.acc.q,
           flags: rec_flags,
-          offset: rec_result.offset
+          offset: rec_result.offset,
+          pulse: rec_result.pulse
       };
 
 `ifndef SYNTHESIS
