@@ -223,3 +223,43 @@ The resonance-tracking loop changed the architecture, so its plan was reviewed i
      - medium
      - A per-tone run of consecutive outliers. When it reaches the programmed count the record is taken, the estimate is re-seeded from it and a re-acquisition is counted.
      - ``case-track_outlier_glitch`` (a step of 2.1 bins with a limit of 1.17 bins re-acquires after three outliers, and a one-window glitch of the same size moves nothing), ``unit-track``
+
+Review of photon-pulse capture
+------------------------------
+
+Photon-pulse capture changed the architecture, so its plan was reviewed in the same way before design work, by a reviewer who had the requirements, the plan and the block's specification. The reviewer worked five cases through the plan that broke it. The reviewer also recomputed the bandwidth of BOTH mode at N = 1,024 and 50% ready, an event frame's latency at 64 events a window, the frame FIFO for event frames at both tone counts, the 16-byte event, two event writes a cycle into sub-banks by event index parity, the 256-entry coincidence history, the capture memory's read-modify-write at two tones a cycle, the result buffer's reuse margin and the clear at every first-of-epoch window, and found them sound. The cases below run through the resonator plant of the converter model, whose pulses decay by x - (x >>> k) every channel sample, and compare frames of both kinds bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - N = 1,024 in BOTH mode. The sink stalls for about 2,000 cycles, so the event frame of window k - 1 starts only 7 cycles before the drain of window k + 1, which reused its bank. The frame was read at one beat a cycle while the new drain wrote two events a cycle into the same bank, passed the reader, and the rest of the frame carried the events of window k + 1 under a CRC that checked.
+     - high
+     - Three event banks (filling, waiting, being read), so a started frame is never in the bank being filled. A drain start that finds no free bank drops the oldest event frame that has not started, and the drop is counted.
+     - ``case-capture_stall_drops`` (BOTH and EVENTS, many events a window, ready low for one to three window periods at several phases), ``unit-event``
+   * - P2
+     - The loop's use of a record waits for its trigger test, so the plan lengthened the loop's pipeline and with it t_r. With N = 1,024 and D = 184 a move that had landed at s + 2N would land at s + 3N, and the region's wait bound would grow, even with capture off.
+     - medium
+     - The capture stages fit in the slack before t_r, which stays c_d + T/2 + 24. Both units finish their write-backs before t_r, so the tracking pass, its landing and the region keep their timing in every mode.
+     - every tracking case of the test suite, unchanged, and ``product-case-capture_track_1024_d184`` (capture on, tracking in RUN, landings as the tracking rules place them)
+   * - P3
+     - A cosmic ray at 80% of window S shifts 40 resonators. 20 trigger in S and 20 in S + 1, so with C = 30 neither window's count exceeds C and all 40 events go out as photons. With a maximum length of 1 a pulse could end in its own trigger window, before that window's count was known.
+     - medium
+     - A window is coincident when its triggers together with those of the window before or after exceed C. The mark of S is set when the drain of S + 1 ends and the veto is applied when an event frame is read out. The maximum length is 2 to 255.
+     - ``case-capture_shower_early``, ``case-capture_shower_mid``, ``case-capture_shower_late`` (veto on and off), ``case-capture_rejects`` (maximum length 1 rejected), ``unit-event``
+   * - P4
+     - BOTH mode with the monitor at k = 5 and substitution on. A pulse of 40 sigma stays above 5 sigma for 5 windows, so it was flagged as glitches and replaced by the mean in the window frames. A pulse flagged for 8 windows restarted the tone on its tail.
+     - medium
+     - The pulse bit travels with the record to the monitor, which treats a pulse record as a retune record: no update, no glitch decision, no substitution, and the tone is re-seeded afterwards.
+     - ``case-capture_both_monitor`` (k = 5 with substitution, pulses on several tones, window frames and glitch counts as the model gives), ``unit-qmon``
+   * - P5
+     - The plan widened ``paddr`` to 17 bits for the per-tone capture region, which changed the ports of the top level, although 0x4000 to 0x7FFF are unmapped in release 1.1.
+     - low
+     - The region sits at 0x4000 + 16t and ``paddr`` stays 16 bits.
+     - ``case-capture_rejects`` (the region at its first and last tone and one address past it), ``unit-regs``
