@@ -148,7 +148,7 @@ where d[n - k] is the DAC sample at port index n - k - delay (zero for a negativ
 
 To show that the gains reach the frames, the generator runs such a case a second time with the taps replaced by 48 more samples of converter delay. For every channel it divides the tone values of the clean frames by those of the second run and prints the measured gain next to the setting. It stops with an error when a channel is more than 0.05 off its setting or two channels are less than 0.1 apart. The tolerance covers tones of the neighbouring channels, which leak into a channel through the analysis bank with their own gain.
 
-A case can also place resonators in the converter path with ``plants`` in its converter settings. Each plant is a one-pole complex notch whose resonance is given in bins from a tone's frequency and can step or ramp during the run. The generator computes the integer coefficients of every plant, block by block, and writes them to ``plant.txt``. The converter model passes each sample through the plants after the taps and before the gain, in the integer arithmetic that ``dv/model/README.rst`` states under Resonator plant, so the ADC samples still agree bit for bit.
+A case can also place resonators in the converter path with ``plants`` in its converter settings. Each plant is a one-pole complex notch whose resonance is given in bins from a tone's frequency and can step or ramp during the run. The generator computes the integer coefficients of every plant, block by block, and writes them to ``plant.txt``. The converter model passes each sample through the plants after the taps and before the gain, in the integer arithmetic that ``dv/model/README.rst`` states under Resonator plant, so the ADC samples still agree bit for bit. A plant can also carry photon pulses, listed or drawn as a seeded random train: each is a jump of the resonance by a given height at one channel sample, which decays by x - (x >>> k) every channel sample in units of 2^-16 bin. While a pulse lives the generator gives its plant a block every channel sample, so the converter model applies the pulses with no change of its own. The generator lists every pulse in ``pulses.txt`` (tone, arrival cycle and channel sample, height and k).
 
 The converter model compares every word and over-range nibble it drives with the model's word for that cycle in ``adc.txt``, from cycle 0 after each reset. The run fails on any difference, and when the run after the last reset compares fewer words than the file holds.
 

@@ -15,7 +15,7 @@ from tbx_model.case import expand_tracking, load_case  # noqa: E402
 from tbx_model.channel_gain import CENTRE, measured_gains  # noqa: E402
 from tbx_model.control import NAMES, REGISTERS, Access  # noqa: E402
 from tbx_model.noise import ready_pattern  # noqa: E402
-from tbx_model.plant import write_plants  # noqa: E402
+from tbx_model.plant import write_plants, write_pulses  # noqa: E402
 
 FINAL_COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "ABORTS", "SATURATIONS")
 FINAL_READ_SPACING = 4
@@ -101,9 +101,10 @@ def write_dac(path, model, cycles):
             handle.write(text[32 * cycle:32 * cycle + 32] + "\n")
 
 
-# Write the plants and the ADC words that the converter model must drive
+# Write the plants, their pulses and the ADC words that the converter model must drive
 def write_converter_check(out_dir, model, cycles):
     write_plants(os.path.join(out_dir, "plant.txt"), model.plants)
+    write_pulses(os.path.join(out_dir, "pulses.txt"), model.plants)
     write_noise(os.path.join(out_dir, "adc.txt"), (model.adc_re, model.adc_im, model.adc_ovr), cycles)
 
 

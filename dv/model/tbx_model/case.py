@@ -177,6 +177,10 @@ def prepare_case(case):
     seed = int(case.get("seed", 1))
     converter = dict(DEFAULT_CONVERTER)
     converter.update(case.get("converter", {}))
+    if any("pulse_train" in plant for plant in converter.get("plants", [])):
+        # A pulse train without a seed of its own draws from the case's
+        converter["plants"] = [dict(plant, pulse_train={"seed": seed, **plant["pulse_train"]}) if "pulse_train" in plant
+                               else plant for plant in converter["plants"]]
     if "channel_gains" in converter:
         converter["taps"] = channel_taps(converter["channel_gains"])
     ops = case.get("ops", [])

@@ -1,5 +1,6 @@
 # Resonator plant
 import copy
+from bisect import bisect_left, bisect_right
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -12,6 +13,11 @@ ERROR_BITS = 14
 ETA_LIMIT = 1 << 15
 TRACK_PAGE = (0x200, 0x280)
 TRACK_TONE_BASE = 0xC000
+PULSE_BITS = 16
+PULSE_DECAY_LIMIT = 30
+PULSE_RATE_CYCLES = 1000
+PULSE_STREAM = 0x50554C53
+DEFAULT_SEED = 1
 
 
 @dataclass
@@ -26,6 +32,7 @@ class Plant:
     phase: float
     blocks: list = field(default_factory=list)
     offsets: list = field(default_factory=list)
+    pulses: list = field(default_factory=list)
 
     def resonance(self, offset):
         return self.reference + offset * self.bin
@@ -99,11 +106,12 @@ def offset_schedule(spec, cycles):
     return merged
 
 
-def resolve_plants(specs, frequencies, length, cycles):
+def resolve_plants(specs, frequencies, length, cycles, seed=DEFAULT_SEED):
     """Plants of a case. frequencies holds every tone's frequency from its table word (turns per converter
-    sample) and length is the window length N that sets the bin, 1 / (8N) turn per converter sample."""
+    sample) and length is the window length N that sets the bin, 1 / (8N) turn per converter sample. seed is
+    the case's, from which a pulse train without its own seed is drawn."""
     plants = []
-    for spec in specs:
+    for number, spec in enumerate(specs):
         width = float(spec.get("width", 3.0))
         depth = float(spec.get("depth", 0.9))
         phase = float(spec.get("phase", 0.0))
@@ -118,11 +126,178 @@ def resolve_plants(specs, frequencies, length, cycles):
                 raise ValueError(f"plant on tone {tone}: no such tone")
             reference = float(frequencies[tone])
         plant = Plant(tone, reference, 1 / (8 * length), width, depth, phase)
+        plant.pulses = plant_pulses(spec, number, cycles, seed)
         plant.offsets = offset_schedule(spec, cycles)
+        if plant.pulses:
+            plant.offsets = add_pulses(plant.offsets, plant.pulses, cycles)
         for cycle, offset in plant.offsets:
             plant.blocks.append((cycle,) + coefficients(plant.resonance(offset), width, depth, phase, length))
         plants.append(plant)
     return plants
+
+
+# Draw and list the pulses
+@dataclass(frozen=True)
+class Pulse:
+    """One pulse of a plant: from its channel sample (cycles 2 x sample and 2 x sample + 1) the
+    resonance jumps by height in 2^-PULSE_BITS bin, and the jump decays by x - (x >>> decay) every
+    channel sample after it."""
+    tone: int
+    plant: int
+    sample: int
+    height: int
+    decay: int
+
+    @property
+    def cycle(self):
+        return 2 * self.sample
+
+    @property
+    def bins(self):
+        return self.height / (1 << PULSE_BITS)
+
+
+def pulse_step(x, k):
+    """x of the next channel sample: x - (x >>> k), or zero when x >>> k is zero (0 < x < 2^k), where
+    x would stay for good."""
+    step = x >> k
+    return x - step if step else 0
+
+
+def pulse_values(height, k, count=None):
+    """x from the arrival on, up to the last nonzero value (or count values)."""
+    values = []
+    x = height
+    while x and (count is None or len(values) < count):
+        values.append(x)
+        x = pulse_step(x, k)
+    return values
+
+
+def pulse_units(height):
+    """A height in bins as an integer in 2^-PULSE_BITS bin, rounded to the nearest, ties to even."""
+    return int(round(float(height) * (1 << PULSE_BITS)))
+
+
+def pulse_decay(value, where):
+    k = int(value)
+    if k != value or not 0 <= k <= PULSE_DECAY_LIMIT:
+        raise ValueError(f"{where}: decay k must be an integer from 0 to {PULSE_DECAY_LIMIT}, not {value}")
+    return k
+
+
+def listed_pulses(spec, where):
+    """(channel sample, height, k) of every entry of a plant's pulses list. An entry with cycle arrives at
+    the first channel sample that starts at or after it."""
+    listed = []
+    for entry in spec.get("pulses", []):
+        if ("sample" in entry) == ("cycle" in entry) or "height" not in entry or "decay" not in entry:
+            raise ValueError(f"{where}: pulse {entry} needs sample or cycle, height and decay")
+        sample = int(entry["sample"]) if "sample" in entry else -(-int(entry["cycle"]) // 2)
+        if sample < 0:
+            raise ValueError(f"{where}: pulse {entry} arrives before cycle 0")
+        listed.append((sample, pulse_units(entry["height"]), pulse_decay(entry["decay"], where)))
+    return listed
+
+
+def train_pulses(train, number, cycles, seed, where):
+    """(channel sample, height, k) of a seeded random train. The generator is seeded with the train's seed
+    (by default the case's), the plant's number and PULSE_STREAM. With rate, the count is drawn first from
+    a Poisson law of mean rate x (last - first) / 1000. The arrivals are then placed in [first, last) with
+    at least min_gap cycles between them, and a height range draws every height last. With last given, the
+    draws do not depend on the run's length, and a pulse drawn after the end never arrives."""
+    first = int(train.get("first", 0))
+    last = int(train.get("last", cycles))
+    gap = -(-int(train.get("min_gap", 0)) // 2)
+    rng = np.random.default_rng([int(train.get("seed", seed)), number, PULSE_STREAM])
+    if ("count" in train) == ("rate" in train):
+        raise ValueError(f"{where}: a pulse train needs count or rate")
+    if "count" in train:
+        count = int(train["count"])
+    else:
+        count = int(rng.poisson(float(train["rate"]) * max(last - first, 0) / PULSE_RATE_CYCLES))
+    low = -(-first // 2)
+    slots = -(-last // 2) - low
+    free = slots - 1 - (count - 1) * gap
+    if count < 0 or first < 0 or gap < 0 or (count and free < 0):
+        raise ValueError(f"{where}: no room for {count} pulses {gap} channel samples apart in cycles "
+                         f"{first} to {last}")
+    if not count:
+        return []
+    samples = np.sort(rng.integers(0, free, count, endpoint=True)) + gap * np.arange(count) + low
+    height = train.get("height")
+    if isinstance(height, (list, tuple)):
+        bounds = sorted(pulse_units(value) for value in height)
+        heights = rng.integers(bounds[0], bounds[1], count, endpoint=True)
+    elif height is not None:
+        heights = [pulse_units(height)] * count
+    else:
+        raise ValueError(f"{where}: a pulse train needs a height")
+    k = pulse_decay(train["decay"], where)
+    return [(int(sample), int(value), k) for sample, value in zip(samples, heights)]
+
+
+def plant_pulses(spec, number, cycles, seed=DEFAULT_SEED, tone=None):
+    """Every pulse of plant number number that arrives within the run, the listed ones first, then those of
+    its train, in arrival order."""
+    where = f"plant {number}"
+    if tone is None:
+        tone = int(spec.get("tone", -1)) if "frequency" not in spec else -1
+    drawn = listed_pulses(spec, where)
+    if "pulse_train" in spec:
+        drawn += train_pulses(spec["pulse_train"], number, cycles, seed, where)
+    arrivals = sorted(range(len(drawn)), key=lambda index: (drawn[index][0], index))
+    return [Pulse(tone, number, *drawn[index]) for index in arrivals if 2 * drawn[index][0] < cycles]
+
+
+def pulse_totals(pulses, cycles):
+    """{channel sample: sum of the pulses' x} at every channel sample from the first arrival on at which
+    the sum can change: where a pulse is alive, and where one has just ended. Every other sum is zero."""
+    totals = {}
+    for pulse in pulses:
+        sample = pulse.sample
+        for x in pulse_values(pulse.height, pulse.decay, max(-(-cycles // 2) - sample, 0)):
+            totals[sample] = totals.get(sample, 0) + x
+            sample += 1
+        if 2 * sample < cycles:
+            totals.setdefault(sample, 0)
+    return totals
+
+
+def add_pulses(offsets, pulses, cycles):
+    """The schedule of offset_schedule with the pulses added: a point at every cycle of the moves and at
+    the first cycle of every channel sample where the pulses' sum can change, each with the moves' offset
+    in force there plus the sum in bins."""
+    totals = pulse_totals(pulses, cycles)
+    merged = []
+    number = 0
+    for cycle in sorted({cycle for cycle, _ in offsets} | {2 * sample for sample in totals}):
+        while number + 1 < len(offsets) and offsets[number + 1][0] <= cycle:
+            number += 1
+        merged.append((cycle, offsets[number][1] + totals.get(cycle // 2, 0) / (1 << PULSE_BITS)))
+    return merged
+
+
+def pulse_list(plants):
+    """The pulses of every plant in arrival order (channel sample, then plant)."""
+    return sorted((pulse for plant in plants for pulse in plant.pulses), key=lambda pulse: (pulse.sample, pulse.plant))
+
+
+def case_pulses(case):
+    """The pulses of a case after the random draws, without running it: a prepared case or its JSON object."""
+    specs = case.get("converter", {}).get("plants", [])
+    cycles = int(case["cycles"])
+    seed = int(case.get("seed", DEFAULT_SEED))
+    return sorted((pulse for number, spec in enumerate(specs) for pulse in plant_pulses(spec, number, cycles, seed)),
+                  key=lambda pulse: (pulse.sample, pulse.plant))
+
+
+def write_pulses(path, plants):
+    """pulses.txt: <tone> <arrival cycle> <arrival channel sample> <height in 2^-16 bin> <k>, one line a
+    pulse in arrival order, and an empty file without pulses."""
+    with open(path, "w") as handle:
+        for pulse in pulse_list(plants):
+            handle.write(f"{pulse.tone} {pulse.cycle} {pulse.sample} {pulse.height} {pulse.decay}\n")
 
 
 # Run one plant over a sample stream
@@ -140,8 +315,14 @@ def run_plant(plant, x_re, x_im, first=0, state=(0, 0)):
     low = -STATE_LIMIT
     r_re, r_im = state
     last = first + count
-    edges = [4 * block[0] for block in plant.blocks[1:]] + [last]
-    for (cycle, p_re, p_im, g_re, g_im), end in zip(plant.blocks, edges):
+
+    # Take only the blocks that reach the piece, since a pulse gives a block every channel sample
+    blocks = plant.blocks
+    begin = max(bisect_right(blocks, first, key=lambda block: 4 * block[0]) - 1, 0)
+    stop = bisect_left(blocks, last, key=lambda block: 4 * block[0])
+    for number in range(begin, stop):
+        cycle, p_re, p_im, g_re, g_im = blocks[number]
+        end = 4 * blocks[number + 1][0] if number + 1 < len(blocks) else last
         for n in range(max(4 * cycle, first), min(end, last)):
             u_re = x_re[n - first] << STATE_BITS
             u_im = x_im[n - first] << STATE_BITS
