@@ -27,10 +27,11 @@ TOP_CASES := $(filter-out $(PRODUCT_CASES),$(CASES))
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --quiet-stats
 SLANG := slang --quiet
 
-.PHONY: help lint test test-random elab model-test noise-floor glitch-target mutants clean pps-two-chips monitor-switch
+.PHONY: help lint test test-random elab model-test noise-floor glitch-target pulse-target mutants clean pps-two-chips \
+	monitor-switch
 
 help:
-	@echo "targets: lint test elab coverage formal mutants model-test noise-floor glitch-target unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
+	@echo "targets: lint test elab coverage formal mutants model-test noise-floor glitch-target pulse-target unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
 	@echo "release: synth pnr equivalence gate-sim"
 
 # Lint both shipped builds
@@ -65,7 +66,7 @@ elab-small:
 test:
 	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt --logs $(BUILD)/logs model-test $(addprefix unit-,$(UNITS)) \
 	  $(addprefix case-,$(TOP_CASES)) pps-two-chips $(addprefix product-case-,$(filter-out noise_floor,$(PRODUCT_CASES))) noise-floor \
-	  glitch-target monitor-switch $(RANDOM_RUNS)
+	  glitch-target pulse-target monitor-switch $(RANDOM_RUNS)
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
@@ -176,6 +177,14 @@ glitch-target:
 	$(PYTHON) dv/unit/qmon/gen_vectors.py --glitch-target --out $(BUILD)/glitch_target
 	$(SIM_RUN) -f dv/unit/qmon/files.f --top tb_qmon +vectors=$(BUILD)/glitch_target
 	$(PYTHON) dv/unit/qmon/score_glitches.py $(BUILD)/glitch_target
+
+# Pulse-detection figure through the capture unit, scored from the simulator's events
+pulse-target:
+	@mkdir -p $(BUILD)/pulse_target
+	@rm -f $(BUILD)/pulse_target/received_64.txt
+	$(PYTHON) dv/unit/pulse/gen_vectors.py --pulse-target --out $(BUILD)/pulse_target
+	$(SIM_RUN) -f dv/unit/pulse/files.f --top tb_pulse +vectors=$(BUILD)/pulse_target +tones=64
+	$(PYTHON) dv/unit/pulse/score_pulses.py $(BUILD)/pulse_target
 
 # Monitor settings written while frames flow, judged after the run from the frames and the monitor's entries
 SWITCH_CASE := monitor_settings_flowing
