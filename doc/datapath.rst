@@ -612,9 +612,9 @@ Per-tone rules
 
 Each drained window with capture on passes every tone's record through the rules below, once, in the tone's current phase. A window with capture off changes no capture state, apart from a clearing (below).
 
-1. WARMUP: a usable record with c_t = 0 seeds the baseline, b_t = m x 2^12. A usable record with c_t > 0 updates it, b_t = b_t + rnd(m x 2^12 - b_t, G_b). Either way c_t = c_t + 1, and when c_t reaches W the tone goes to IDLE with c_t = 0. An unusable record changes nothing. No record triggers during warm-up.
+1. WARMUP: a usable record with c_t = 0 seeds the baseline, b_t = m x 2^12. A usable record with c_t > 0 updates it, b_t = b_t + rnd(m x 2^12 - b_t, G_b). Either way c_t = c_t + 1, and when c_t reaches W, or exceeds it after W was lowered, the tone goes to IDLE with c_t = 0. An unusable record changes nothing. No record triggers during warm-up.
 2. IDLE: a usable record with d > T_t triggers a pulse. The tone goes to ACTIVE with c_t = 1, trigger sequence number = the low 16 bits of the window's sequence number, peak = min(d, 65,535), peak position 0, area = d, and the flagged and retuned bits clear, and a trigger is counted. Any other usable record updates the baseline as in rule 1. An unusable record changes nothing.
-3. ACTIVE: every record, usable or not, gives the length n = c_t + 1. A usable record with d > (T_t >> R) adds d to the area (saturating at 2^32 - 1), and when d is greater than the peak, the peak becomes min(d, 65,535) and the peak position n - 1. An unusable record sets the flagged bit when any of bits 0 to 3 of its flag byte is set and the retuned bit when it carries bit 7. Then the pulse ends when the record is usable with d <= (T_t >> R), or when n = L (the event is then truncated). Otherwise c_t = n and the tone stays ACTIVE.
+3. ACTIVE: every record, usable or not, gives the length n = c_t + 1. A usable record with d > (T_t >> R) adds d to the area (saturating at 2^32 - 1), and when d is greater than the peak, the peak becomes min(d, 65,535) and the peak position n - 1. An unusable record sets the flagged bit when any of bits 0 to 3 of its flag byte is set and the retuned bit when it carries bit 7. Then the pulse ends when the record is usable with d <= (T_t >> R), or otherwise when n >= L (the event is then truncated, and n exceeds L only after L was lowered). A record that ends the pulse below T_t >> R is therefore not truncated, even at n = L. Otherwise c_t = n and the tone stays ACTIVE.
 4. End: the pulse is sent as an event with length n. After a truncated pulse the tone goes to WARMUP with c_t = 0 and a truncation is counted, so a lasting step of the resonance gets a new baseline instead of triggering for ever. Otherwise it goes to HOLDOFF with c_t = H, or to IDLE when H = 0.
 5. HOLDOFF: every record gives c_t = c_t - 1, and the tone goes to IDLE when c_t reaches 0.
 
@@ -664,14 +664,14 @@ The events of a window are those that end in its records. They are held in tone 
 Coincidence
 ~~~~~~~~~~~
 
-A cosmic ray hits many resonators at once, and their pulses cross the threshold in the window of the hit or the next one. Let n_S be the number of triggers in the records of the completed window with sequence number S (zero for a window with capture off, and for sequence numbers below zero). When the drain of window S + 1 ends, window S is marked coincident when n_S + n_(S-1) > C or n_S + n_(S+1) > C, with C in force for the drain of window S + 1, and a coincident window is counted. The marks are kept for the last 256 sequence numbers.
+A cosmic ray hits many resonators at once, and their pulses cross the threshold in the window of the hit or the next one. Let n_S be the number of triggers in the records of the completed window with sequence number S (zero for a window with capture off, and for sequence numbers below zero). When the drain of window S + 1 ends, window S is marked coincident when n_S + n_(S-1) > C or n_S + n_(S+1) > C, with C in force for the drain of window S + 1, and a coincident window is counted. The drain of window 0 marks no window. The marks are kept for the last 256 sequence numbers, so an event whose trigger window lies 256 or more sequence numbers before its own window finds no mark and carries the coincident bit clear.
 
 Each event carries the coincident bit of its trigger window's mark, whatever the veto enable. When the veto is on for the drain of the event's own window, an event whose trigger window is coincident is vetoed: it is not sent and it is counted as vetoed. Its tone still runs through ACTIVE and HOLDOFF, so the tail of the pulse never triggers again and the loop is held for the whole hit. A vetoed event still occupies room among the window's E_max. Because an event ends at least one window after its trigger, the mark of its trigger window is final when its own window's drain ends.
 
 Event frames
 ~~~~~~~~~~~~
 
-While capture is on for a window, the window yields exactly one event frame, whether or not it holds events, so that you can tell a quiet window from a lost frame. Aborted and discarded windows yield none. An event frame has the header of the window frame with byte 21 = 2, and then one beat per sent event, in tone order, and a trailer:
+While capture is on for a window and its output select is BOTH or EVENTS, the window yields exactly one event frame, whether or not it holds events, so that you can tell a quiet window from a lost frame. Aborted and discarded windows yield none. An event frame has the header of the window frame with byte 21 = 2, and then one beat per sent event, in tone order, and a trailer:
 
 .. list-table:: Event frame layout
    :header-rows: 1
@@ -700,7 +700,7 @@ An event frame has 3 + E beats. The events vetoed field is zero while the veto i
 Event store and drops
 ~~~~~~~~~~~~~~~~~~~~~
 
-``tbx_event`` holds the events of three windows in three banks. A bank fills during the drain of its window, from cycle c_d to cycle t_r, then waits, and is read while its event frame is written into the frame FIFO. A bank being read is never the one being filled, so a started event frame always completes with its own window's events. In cycle c_d of each drain with capture on, the window takes a free bank. When no bank is free, the oldest event frame that has not started is dropped whole and its bank is taken, and the drop is counted in ``CAPTURE_DROPS``. Its sequence number is then missing from the event-frame stream.
+``tbx_event`` holds the events of three windows in three banks. A bank fills during the drain of its window, from cycle c_d to cycle t_r, then waits, and is read while its event frame is written into the frame FIFO. A bank being read is never the one being filled, so a started event frame always completes with its own window's events. In cycle c_d of each drain that yields an event frame, the window takes a free bank. When no bank is free, the oldest event frame that has not started is dropped whole and its bank is taken, and the drop is counted in ``CAPTURE_DROPS``. Its sequence number is then missing from the event-frame stream. A frame that the frame builder takes in cycle c_d itself has started and is not dropped. With the output select WINDOWS, capture runs and counts triggers, truncations, lost events and coincident windows, but the window takes no bank and yields no event frame, so none of its events is counted as sent or vetoed.
 
 Output order
 ~~~~~~~~~~~~
