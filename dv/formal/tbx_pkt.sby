@@ -42,17 +42,18 @@ bound_tight: smtbmc yices
 reach: smtbmc bitwuzla
 
 [script]
-stream: read_slang -D SYNTHESIS -D FORMAT_PLAIN tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-stream_any: read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-held: read_slang -D SYNTHESIS -D CHECK_HELD tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-order: read_slang -D SYNTHESIS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-bound: read_slang -D SYNTHESIS -D CHECK_BOUND tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-bound_tight: read_slang -D SYNTHESIS -D CHECK_BOUND -G FRAME_LIMIT=43 tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+stream: read_slang -D SYNTHESIS -D FORMAT_PLAIN tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+stream_any: read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+held: read_slang -D SYNTHESIS -D CHECK_HELD tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+order: read_slang -D SYNTHESIS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+bound: read_slang -D SYNTHESIS -D CHECK_BOUND tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+bound_tight: read_slang -D SYNTHESIS -D CHECK_BOUND -G FRAME_LIMIT=43 tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 prep -top tbx_pkt_formal
 
 [files]
 rtl/tbx_pkg.sv
 rtl/tbx_ram_sp.sv
+rtl/tbx_pkt_fifo.sv
 rtl/tbx_pkt.sv
 dv/formal/tbx_pkt_formal.sv

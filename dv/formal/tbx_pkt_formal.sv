@@ -20,7 +20,7 @@ module tbx_pkt_formal
     input logic       watch
 );
 
-  localparam cfg_t CFG = '{tones: TONES, taps: 8, delay_depth: 256, desc_depth: 4};
+  localparam cfg_t CFG = '{tones: TONES, taps: 8, delay_depth: 256, desc_depth: 4, event_max: 4};
   localparam int unsigned PLAIN_BEATS = frame_beats(TONES);
   localparam int unsigned TRACKED_BEATS = frame_beats_tracked(TONES);
   localparam int unsigned FRAME_BEATS = (TRACKED_BEATS > PLAIN_BEATS) ? TRACKED_BEATS : PLAIN_BEATS;
@@ -34,6 +34,7 @@ module tbx_pkt_formal
   rec_t                  rec;
   axis_t                 axis;
   logic                  frame_take;
+  logic                  event_take;
   logic                  frame_event;
   logic                  started = 1'b0;
   logic                  accept;
@@ -53,14 +54,20 @@ module tbx_pkt_formal
   logic                  last_stall;
   axis_t                 last_axis;
 
+  // Prove the window frame stream alone, with no event frame and no suppressed frame
   tbx_pkt #(
       .CFG(CFG)
   ) dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .frame_ready(frame_ready),
+      .frame_hdr  ('0),
       .frame_take (frame_take),
       .rec        (rec),
+      .event_ready(1'b0),
+      .event_seq  ('0),
+      .event_take (event_take),
+      .event_in   ('0),
       .axis       (axis),
       .tready     (tready),
       .frame_event(frame_event)
@@ -112,6 +119,7 @@ module tbx_pkt_formal
   // Tie the format to 0 where the task asks, so that the unused format 1 logic drops out
   always_comb begin
     hdr_source = hdr_in;
+    hdr_source.capture = '0;
 `ifdef FORMAT_PLAIN
     hdr_source.format = 1'b0;
 `endif
@@ -131,7 +139,8 @@ module tbx_pkt_formal
           i: i_in,
           q: q_in,
           flags: flags_in,
-          offset: offset_in
+          offset: offset_in,
+          pulse: 1'b0
       };
 
   // Last beat index of a frame of each format

@@ -8,7 +8,10 @@ module tbx_pkt_sva
     input logic                 clk,
     input logic                 rst_n,
     input logic                 frame_take,
+    input frame_hdr_t           frame_hdr,
     input rec_t                 rec,
+    input logic                 event_take,
+    input event_stream_t        event_in,
     input axis_t                axis,
     input logic                 tready,
     input logic                 written,
@@ -33,10 +36,14 @@ module tbx_pkt_sva
   logic [BEAT_BITS-1:0] out_beat;
   logic [BEAT_BITS-1:0] in_beat;
   logic [1:0]           frames_open;
-  logic                 in_format;
+  logic                 window_started;
+  logic                 frame_started;
+  logic                 reserving_take;
+  logic                 window_take;
+  logic [BEAT_BITS-1:0] start_final;
   logic [BEAT_BITS-1:0] in_final;
   logic [BEAT_BITS-1:0] out_final;
-  logic                 out_formats [FORMAT_DEPTH];
+  logic [BEAT_BITS-1:0] out_finals [FORMAT_DEPTH];
   logic [1:0]           format_write;
   logic [1:0]           format_read;
   logic [2:0]           formats_open;
@@ -56,28 +63,37 @@ module tbx_pkt_sva
     return format ? BEAT_BITS'(TRACKED_BEATS - 1) : BEAT_BITS'(PLAIN_BEATS - 1);
   endfunction
 
-  // Take each frame's format from its first record, for its writes and for its beats on the stream
+  // Tell the takes that start a frame in the store from those of suppressed window frames
+  assign window_take    = frame_take && (frame_hdr.capture.output_sel != OUTPUT_EVENTS);
+  assign reserving_take = window_take || event_take;
+
+  // Take each frame's length from its first record or its event head, for its writes and for its
+  // beats on the stream
+  assign window_started = rec.valid && rec.first && (rec.hdr.capture.output_sel != OUTPUT_EVENTS);
+  assign frame_started  = window_started || (event_in.valid && event_in.head);
+  assign start_final    = window_started ? final_beat(rec.hdr.format)
+                                         : BEAT_BITS'(event_in.hdr.events) + BEAT_BITS'(2);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_format    <= 1'b0;
+      in_final     <= '0;
       format_write <= '0;
       format_read  <= '0;
       formats_open <= '0;
     end else begin
-      if (rec.valid && rec.first) begin
-        in_format                 <= rec.hdr.format;
-        out_formats[format_write] <= rec.hdr.format;
-        format_write              <= format_write + 1'b1;
+      if (frame_started) begin
+        in_final                 <= start_final;
+        out_finals[format_write] <= start_final;
+        format_write             <= format_write + 1'b1;
       end
       if (last_accept) begin
         format_read <= format_read + 1'b1;
       end
-      formats_open <= formats_open + 3'(rec.valid && rec.first) - 3'(last_accept);
+      formats_open <= formats_open + 3'(frame_started) - 3'(last_accept);
     end
   end
 
-  assign in_final  = final_beat(in_format);
-  assign out_final = final_beat(out_formats[format_read]);
+  assign out_final = out_finals[format_read];
 
   // Count beats and frames owed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,7 +105,7 @@ module tbx_pkt_sva
       if (accept) begin
         out_beat <= axis.tlast ? '0 : out_beat + 1'b1;
       end
-      frames_open <= frames_open + 2'(frame_take) - 2'(last_accept);
+      frames_open <= frames_open + 2'(reserving_take) - 2'(last_accept);
       if (frame_take) begin
         awaiting <= 1'b1;
       end else if (rec.valid && rec.last) begin
@@ -117,7 +133,8 @@ module tbx_pkt_sva
     end
   end
 
-  // Age of the oldest frame taken while tready stays high
+  // Age of the oldest window frame taken while tready stays high
+  // Event frames are left out, because their pace is set by the event stream.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed  <= 1'b0;
@@ -125,7 +142,7 @@ module tbx_pkt_sva
       age    <= '0;
     end else if (armed && !tready) begin
       armed <= 1'b0;
-    end else if (!armed && frame_take && tready) begin
+    end else if (!armed && window_take && tready) begin
       armed  <= 1'b1;
       behind <= frames_open - 2'(last_accept);
       age    <= '0;
@@ -197,7 +214,10 @@ bind tbx_pkt tbx_pkt_sva #(
     .clk         (clk),
     .rst_n       (rst_n),
     .frame_take  (frame_take),
+    .frame_hdr   (frame_hdr),
     .rec         (rec),
+    .event_take  (event_take),
+    .event_in    (event_in),
     .axis        (axis),
     .tready      (tready),
     .written     (wr_valid_q),

@@ -7,6 +7,7 @@ dv/macros/fakeram_256x128.sv
 dv/macros/fakeram_32x46.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_qmon.sv
+rtl/tbx_pkt_fifo.sv
 rtl/tbx_pkt.sv
 dv/unit/pkt/tb_pkt_env.sv
 dv/unit/pkt/tb_pkt.sv

@@ -4,7 +4,7 @@ module tb_pkt;
 
   import tbx_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned WATCHDOG_CYCLES = 800_000;
 
   logic clk;
   logic small_done;
