@@ -697,7 +697,7 @@ Photon-pulse capture has its own page at 0x280 to 0x2FF. Its rules are in the da
      - 0
      - event frames dropped whole
 
-``FRAMES`` counts frames of both kinds. ``CAPTURE_STATUS`` takes its new value in the first cycle of the channel sample of the start at which the capture setting lands, as ``EPOCH`` does. ``STATUS`` bit 9 (settings pending) shows a held capture setting like any other setting. ``CAPTURE_CONTROL``, ``CAPTURE_TIMING`` and ``CAPTURE_COINCIDENCE`` apply as the datapath chapter states under Settings, from the first drain that starts after the write.
+``FRAMES`` counts frames of both kinds. ``CAPTURE_STATUS`` takes its new value in the first cycle of the channel sample of the start at which the capture setting lands, as ``EPOCH`` does, so a write while the engine is idle shows there only from the next start. ``STATUS`` bit 9 (settings pending) shows a held capture setting like any other setting. ``CAPTURE_CONTROL``, ``CAPTURE_TIMING`` and ``CAPTURE_COINCIDENCE`` apply as the datapath chapter states under Settings, from the first drain that starts after the write.
 
 The eight counters follow the rules of the counters in the register map, except that ``CAPTURE_TRIGGERS``, ``CAPTURE_TRUNCATED`` and ``CAPTURE_LOST`` can count two in one cycle, because capture takes two tones a cycle, and ``CAPTURE_ABORTED`` counts every aborted pulse of a clearing window in one cycle. A clearing write in a cycle with events reads the number of those events.
 

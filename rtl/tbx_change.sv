@@ -35,6 +35,8 @@ module tbx_change
   localparam int unsigned FE_DC_FREEZE = 5;
   localparam int unsigned FE_DC_SHIFT_LSB = 8;
   localparam int unsigned FE_IQ_ENABLE = 12;
+  localparam int unsigned CAPTURE_ON = 0;
+  localparam int unsigned CAPTURE_SELECT_LSB = 4;
 
   // Tone table interface
   typedef struct packed {
@@ -168,6 +170,7 @@ module tbx_change
   assign settings_req.write_gain         = req.write_gain;
   assign settings_req.write_phase        = req.write_phase;
   assign settings_req.write_track        = req.write_setting;
+  assign settings_req.write_capture      = req.write_capture;
   assign settings_req.headroom           = req.wdata[HEADROOM_BITS-1:0];
   assign settings_req.fields.input_sel   = input_sel_e'(req.wdata[1:0]);
   assign settings_req.fields.dc_enable   = req.wdata[FE_DC_ENABLE];
@@ -178,6 +181,8 @@ module tbx_change
   assign settings_req.fields.iq_phase    = req.wdata[15:0];
   assign settings_req.track              = req.setting_on;
   assign settings_req.track_clear        = time_rsp.landed && off_pending;
+  assign settings_req.capture.on         = req.wdata[CAPTURE_ON];
+  assign settings_req.capture.output_sel = output_sel_e'(req.wdata[CAPTURE_SELECT_LSB+:2]);
   assign settings_req.state              = time_rsp.state;
   assign settings_req.landed             = time_rsp.settings_landed;
   assign settings_req.cs_first           = !time_rsp.count[2];
@@ -254,7 +259,8 @@ module tbx_change
   logic settings_ready;
 
   assign settings_write = settings_req.write_headroom || settings_req.write_control
-      || settings_req.write_gain || settings_req.write_phase || settings_req.write_track;
+      || settings_req.write_gain || settings_req.write_phase || settings_req.write_track
+      || settings_req.write_capture;
   assign settings_ready = !time_rsp.settings_landed
       && (settings_rsp.pending || (settings_write && time_rsp.state != SEQ_IDLE));
 
@@ -271,7 +277,7 @@ module tbx_change
   assign time_req.change_cancel  = cancel && track_pending;
   assign time_req.sweep_pending  = sweep_owned ? sweep_rsp.index : '0;
   assign time_req.track_on_next  = settings_rsp.track_written;
-
+  assign time_req.capture_next   = settings_rsp.capture;
 
   assign stage_wr                = table_rsp.stage_wr;
   assign headroom                = settings_rsp.headroom;
@@ -295,6 +301,7 @@ module tbx_change
   assign rsp.sweep_running       = sweep_rsp.running;
   assign rsp.sweep_late          = sweep_rsp.late;
   assign rsp.track_written       = settings_rsp.track_written;
+  assign rsp.capture_written     = settings_rsp.capture_written;
   assign rsp.off_pending         = off_pending;
   assign rsp.track_pass          = track_pass && table_rsp.stage_busy;
   assign rsp.cancel              = cancel;

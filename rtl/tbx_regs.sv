@@ -27,7 +27,10 @@ module tbx_regs
     output pps_cfg_t                       pps_cfg,
     input  pps_status_t                    pps_status,
     output track_ctl_t                     track_ctl,
-    input  track_status_t                  track_status
+    input  track_status_t                  track_status,
+    output capture_ctl_t                   capture_ctl,
+    input  capture_status_t                capture_status,
+    input  event_status_t                  event_status
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -44,14 +47,14 @@ module tbx_regs
   localparam int unsigned TABLE_WORD_BIT = 2;
   localparam int unsigned TABLE_TONE_FIELD = TABLE_BANK_BIT - TABLE_TONE_LSB;
 
-  // Unit register pages
-  localparam logic [APB_ADDR_BITS-1:0] ADDR_PAGES = 16'h0100;
-  localparam logic [APB_ADDR_BITS-1:0] ADDR_TRACK_PAGE = 16'h0200;
-  localparam int unsigned PAGE_MON = 0;
-  localparam int unsigned PAGE_PPS = 1;
+  // Unit register pages at 0x100 to 0x2FF, told apart by address bits [8:7]
+  localparam int unsigned PAGE_SELECT_LSB = PAGE_OFFSET_BITS;
+  localparam logic [1:0] PAGE_MON = 2'b10;
+  localparam logic [1:0] PAGE_PPS = 2'b11;
+  localparam logic [1:0] PAGE_TRACK = 2'b00;
+  localparam logic [1:0] PAGE_CAPTURE = 2'b01;
 
-  // Per-tone tracking region
-  localparam logic [APB_ADDR_BITS-1:0] ADDR_REGION = 16'hC000;
+  // Per-tone tracking and capture regions
   localparam int unsigned REGION_BITS = 14;
   localparam int unsigned REGION_TONE_LSB = 4;
   localparam int unsigned REGION_WORD_LSB = 2;
@@ -109,6 +112,7 @@ module tbx_regs
     logic                     write_return;
     logic                     write_setting;
     logic                     setting_on;
+    logic                     write_capture;
     logic [APB_DATA_BITS-1:0] wdata;
     logic [DELAY_BITS-1:0]    delay;
     logic                     host_en;
@@ -136,6 +140,7 @@ module tbx_regs
     logic                     sweep_running;
     logic                     sweep_late;
     logic                     track_written;
+    capture_tag_t             capture_written;
     logic                     off_pending;
     logic                     track_pass;
     logic                     loop_on;
@@ -161,16 +166,22 @@ module tbx_regs
   logic                         write;
   logic     [APB_DATA_BITS-1:0] wdata;
   logic                         strobe_full;
+  logic                         request_aligned;
+  logic                         table_in_range;
+  logic                         region_in_range;
   logic                         register_hit;
-  logic                         table_region;
   logic                         table_hit;
   logic                         table_bank;
   logic     [    TONE_BITS-1:0] table_tone;
   logic                         table_word;
-  logic                         page_region;
-  logic                         track_page_hit;
+  logic                         page_hit;
+  logic     [              1:0] page_select;
+  logic                         region_track;
   logic                         region_hit;
-  logic                         region_access;
+  logic                         region_done;
+  logic     [APB_DATA_BITS-1:0] region_rdata;
+  logic                         track_region_access;
+  logic                         capture_region_access;
 
   // Pages and response
   main_req_t                    main_req;
@@ -185,6 +196,10 @@ module tbx_regs
   track_page_ctl_t              track_page_ctl;
   track_mode_e                  track_mode;
   track_cfg_t                   track_cfg;
+  page_req_t                    capture_page_req;
+  page_rsp_t                    capture_page_rsp;
+  capture_cfg_t                 capture_cfg;
+  logic                         write_capture;
   logic                         ready;
   logic     [APB_DATA_BITS-1:0] rdata;
   logic     [   ERROR_BITS-1:0] fail;
@@ -218,72 +233,85 @@ module tbx_regs
 
   assign access = psel_q && !(penable_q && pready_q);
 
-  // Capture the request outside the access phase
-  // APB4 holds it from the setup phase until pready, so the access is decoded from these flops.
+  // Decode the request as it arrives
+  assign request_aligned = (apb_req.paddr[1:0] == 2'b00);
+
+  if (TONE_BITS < TABLE_TONE_FIELD) begin : g_table_small
+    assign table_in_range = (apb_req.paddr[TABLE_BANK_BIT-1:TABLE_TONE_LSB+TONE_BITS] == '0);
+  end else begin : g_table_full
+    assign table_in_range = 1'b1;
+  end
+
+  if (TONE_BITS < REGION_TONE_FIELD) begin : g_region_small
+    assign region_in_range = (apb_req.paddr[REGION_BITS-1:REGION_TONE_LSB+TONE_BITS] == '0);
+  end else begin : g_region_full
+    assign region_in_range = 1'b1;
+  end
+
+  // Capture the request and its decode outside the access phase
+  // APB4 holds it from the setup phase until pready, so the access is decoded from these flops,
+  // and the hits are taken here to keep the address decode off the read path.
   always_ff @(posedge clk) begin
     if (!access) begin
-      address     <= apb_req.paddr;
-      write       <= apb_req.pwrite;
-      wdata       <= apb_req.pwdata;
-      strobe_full <= (apb_req.pstrb == 4'hF);
+      address      <= apb_req.paddr;
+      write        <= apb_req.pwrite;
+      wdata        <= apb_req.pwdata;
+      strobe_full  <= (apb_req.pstrb == 4'hF);
+      register_hit <= (apb_req.paddr[APB_ADDR_BITS-1:8] == '0) && request_aligned;
+      page_hit     <= (apb_req.paddr[APB_ADDR_BITS-1:10] == '0)
+          && (apb_req.paddr[9] != apb_req.paddr[8]);
+      table_hit    <= (apb_req.paddr[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]
+          == ADDR_TABLE[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]) && request_aligned && table_in_range;
+      region_hit   <= apb_req.paddr[REGION_BITS] && request_aligned && region_in_range;
     end
   end
 
   // Decode the access
-  assign register_hit = (address[APB_ADDR_BITS-1:8] == '0) && (address[1:0] == 2'b00);
   assign table_bank = address[TABLE_BANK_BIT];
   assign table_tone = address[TABLE_TONE_LSB+:TONE_BITS];
   assign table_word = address[TABLE_WORD_BIT];
+  assign page_select = address[PAGE_SELECT_LSB+:2];
 
-  assign page_region = (address[APB_ADDR_BITS-1:8] == ADDR_PAGES[APB_ADDR_BITS-1:8]);
-
-  assign table_region = (address[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]
-      == ADDR_TABLE[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]);
-
-  assign track_page_hit = (address[APB_ADDR_BITS-1:PAGE_OFFSET_BITS]
-      == ADDR_TRACK_PAGE[APB_ADDR_BITS-1:PAGE_OFFSET_BITS]);
-
-  if (TONE_BITS < REGION_TONE_FIELD) begin : g_region_small
-    assign region_hit = (address[APB_ADDR_BITS-1:REGION_BITS] == ADDR_REGION[APB_ADDR_BITS-1:REGION_BITS])
-        && (address[1:0] == 2'b00) && (address[REGION_BITS-1:REGION_TONE_LSB+TONE_BITS] == '0);
-  end else begin : g_region_full
-    assign region_hit = (address[APB_ADDR_BITS-1:REGION_BITS] == ADDR_REGION[APB_ADDR_BITS-1:REGION_BITS])
-        && (address[1:0] == 2'b00);
-  end
-
-  if (TONE_BITS < TABLE_TONE_FIELD) begin : g_table_small
-    assign table_hit = table_region && (address[1:0] == 2'b00)
-        && (address[TABLE_BANK_BIT-1:TABLE_TONE_LSB+TONE_BITS] == '0);
-  end else begin : g_table_full
-    assign table_hit = table_region && (address[1:0] == 2'b00);
-  end
+  // Tell the regions apart by address bit 15, both having bit 14 set
+  assign region_track = address[APB_ADDR_BITS-1];
+  assign region_done = region_track ? track_status.region_done : capture_status.region_done;
+  assign region_rdata = region_track ? track_status.region_rdata : capture_status.region_rdata;
 
   // Answer the access
   always_comb begin
     ready       = 1'b1;
     rdata       = '0;
     fail        = '0;
-    write_word0   = 1'b0;
-    host_en       = 1'b0;
-    host_we       = 1'b0;
-    region_access = 1'b0;
+    write_word0           = 1'b0;
+    host_en               = 1'b0;
+    host_we               = 1'b0;
+    track_region_access   = 1'b0;
+    capture_region_access = 1'b0;
 
     if (write && !strobe_full) begin
       fail[ERR_ADDRESS] = 1'b1;
     end else if (register_hit) begin
       rdata = main_rsp.rdata;
       fail  = main_rsp.fail;
-    end else if (page_region) begin
-      if (address[PAGE_OFFSET_BITS] == 1'(PAGE_MON)) begin
-        rdata = mon_page_rsp.rdata;
-        fail  = mon_page_rsp.fail;
-      end else begin
-        rdata = pps_page_rsp.rdata;
-        fail  = pps_page_rsp.fail;
-      end
-    end else if (track_page_hit) begin
-      rdata = track_page_rsp.rdata;
-      fail  = track_page_rsp.fail;
+    end else if (page_hit) begin
+      unique case (page_select)
+        PAGE_MON: begin
+          rdata = mon_page_rsp.rdata;
+          fail  = mon_page_rsp.fail;
+        end
+        PAGE_PPS: begin
+          rdata = pps_page_rsp.rdata;
+          fail  = pps_page_rsp.fail;
+        end
+        PAGE_TRACK: begin
+          rdata = track_page_rsp.rdata;
+          fail  = track_page_rsp.fail;
+        end
+        default: begin
+          rdata = capture_page_rsp.rdata;
+          fail  = capture_page_rsp.fail;
+        end
+      endcase
     end else if (table_hit && write) begin
       if (table_bank == change_rsp.active_bank || change_rsp.pending_swap) begin
         fail[ERR_TABLE] = 1'b1;
@@ -306,9 +334,10 @@ module tbx_regs
     end else if (region_hit && write && address[REGION_WORD_LSB+1]) begin
       fail[ERR_ADDRESS] = 1'b1;
     end else if (region_hit) begin
-      ready         = track_status.region_done;
-      region_access = access;
-      rdata         = track_status.region_rdata;
+      ready                 = region_done;
+      track_region_access   = access && region_track;
+      capture_region_access = access && !region_track;
+      rdata                 = region_rdata;
     end else begin
       fail[ERR_ADDRESS] = 1'b1;
     end
@@ -320,7 +349,10 @@ module tbx_regs
 
   assign apb_rsp.pready = complete && rst_n;
   assign apb_rsp.pslverr = complete && rst_n && (fail != '0);
-  assign apb_rsp.prdata = (complete && rst_n && !write && fail == '0) ? rdata : '0;
+
+  // Gate the read data by the address rule alone
+  // No other rule rejects a read, and the other error bits are decoded from the write data.
+  assign apb_rsp.prdata = (complete && rst_n && !write && !fail[ERR_ADDRESS]) ? rdata : '0;
 
   // Update the error bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,12 +388,14 @@ module tbx_regs
     mon_page_req.offset = address[PAGE_OFFSET_BITS-1:0];
     mon_page_req.wdata  = wdata;
     pps_page_req        = mon_page_req;
-    mon_page_req.access = access && page_region && (strobe_full || !write)
-        && address[PAGE_OFFSET_BITS] == 1'(PAGE_MON);
-    pps_page_req.access = access && page_region && (strobe_full || !write)
-        && address[PAGE_OFFSET_BITS] == 1'(PAGE_PPS);
-    track_page_req        = mon_page_req;
-    track_page_req.access = access && track_page_hit && (strobe_full || !write);
+    track_page_req      = mon_page_req;
+    capture_page_req    = mon_page_req;
+    mon_page_req.access = access && page_hit && (strobe_full || !write) && page_select == PAGE_MON;
+    pps_page_req.access = access && page_hit && (strobe_full || !write) && page_select == PAGE_PPS;
+    track_page_req.access = access && page_hit && (strobe_full || !write)
+        && page_select == PAGE_TRACK;
+    capture_page_req.access = access && page_hit && (strobe_full || !write)
+        && page_select == PAGE_CAPTURE;
   end
 
   tbx_main_regs #(
@@ -426,6 +460,23 @@ module tbx_regs
       .ctl         (track_page_ctl)
   );
 
+  tbx_capture_regs #(
+      .req_t   (page_req_t),
+      .rsp_t   (page_rsp_t),
+      .status_t(change_rsp_t)
+  ) u_capture_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req           (capture_page_req),
+      .rsp           (capture_page_rsp),
+      .status        (change_rsp),
+      .time_rsp      (time_rsp),
+      .capture_status(capture_status),
+      .event_status  (event_status),
+      .cfg           (capture_cfg),
+      .write_mode    (write_capture)
+  );
+
   // Changes, held settings and the tone table
   assign change_req.complete       = complete;
   assign change_req.start          = main_ctl.start;
@@ -447,6 +498,7 @@ module tbx_regs
   assign change_req.write_return   = track_page_ctl.write_return;
   assign change_req.write_setting  = track_page_ctl.write_setting;
   assign change_req.setting_on     = track_page_ctl.setting_on;
+  assign change_req.write_capture  = write_capture;
   assign change_req.wdata          = wdata;
   assign change_req.delay          = main_ctl.delay;
   assign change_req.host_en        = host_en;
@@ -484,11 +536,20 @@ module tbx_regs
   assign track_ctl.cancel        = change_rsp.cancel;
   assign track_ctl.pass_read     = change_rsp.pass_read;
   assign track_ctl.pass_tone     = change_rsp.pass_tone;
-  assign track_ctl.region_access = region_access;
+  assign track_ctl.region_access = track_region_access;
   assign track_ctl.region_write  = write;
   assign track_ctl.region_tone   = TONE_INDEX_BITS'(address[REGION_TONE_LSB+:TONE_BITS]);
   assign track_ctl.region_word   = address[REGION_WORD_LSB+:2];
   assign track_ctl.region_wdata  = wdata;
+
+  // Drive the capture unit
+  // Its region access is held in the same way.
+  assign capture_ctl.cfg           = capture_cfg;
+  assign capture_ctl.region_access = capture_region_access;
+  assign capture_ctl.region_write  = write;
+  assign capture_ctl.region_tone   = TONE_INDEX_BITS'(address[REGION_TONE_LSB+:TONE_BITS]);
+  assign capture_ctl.region_word   = address[REGION_WORD_LSB+:2];
+  assign capture_ctl.region_wdata  = wdata;
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals
@@ -532,6 +593,11 @@ module tbx_regs
       access |-> address == apb_req.paddr && write == apb_req.pwrite
       && (!write || (wdata == apb_req.pwdata && strobe_full == (apb_req.pstrb == 4'hF))))
   else $error("tbx_regs: access phase differs from the request captured in its setup phase");
+
+  a_read_address_only :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (access && !write) |-> (fail & ~(ERROR_BITS'(1) << ERR_ADDRESS)) == '0)
+  else $error("tbx_regs: read rejected by a rule other than the address rule");
 
   a_register_no_wait :
   assert property (@(posedge clk) disable iff (checks_off) (access && register_hit) |-> ready)

@@ -1,4 +1,4 @@
-// Headroom and front-end settings
+// Held settings
 
 module tbx_settings
   import tbx_pkg::*;
@@ -43,6 +43,10 @@ module tbx_settings
   logic                        track_written;
   logic                        track_next;
   logic                        track_now;
+  capture_tag_t                capture_written;
+  capture_tag_t                capture_next;
+  capture_tag_t                capture_now;
+  logic                        capture_take;
   logic    [HEADROOM_BITS-1:0] headroom_line    [HEADROOM_STAGES];
   fe_cfg_t                     fe_slot          [       FE_SLOTS];
   logic    [     FE_SLOTS-1:0] fe_armed;
@@ -52,7 +56,7 @@ module tbx_settings
 
   // Merge this cycle's write
   assign write = req.write_headroom || req.write_control || req.write_gain || req.write_phase
-      || req.write_track;
+      || req.write_track || req.write_capture;
   assign held  = (req.state != SEQ_IDLE) || pending;
 
   always_comb begin
@@ -77,16 +81,19 @@ module tbx_settings
   end
 
   assign track_next = req.write_track ? req.track : track_written;
+  assign capture_next = req.write_capture ? req.capture : capture_written;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       headroom_written <= HEADROOM_INIT;
       fe_written       <= FE_INIT;
       track_written    <= 1'b0;
+      capture_written  <= '0;
     end else begin
       headroom_written <= headroom_next;
       fe_written       <= fe_next;
       track_written    <= track_next && !req.track_clear;
+      capture_written  <= capture_next;
     end
   end
 
@@ -117,6 +124,19 @@ module tbx_settings
       track_now <= 1'b0;
     end else if (req.landed || (write && !held)) begin
       track_now <= track_next;
+    end
+  end
+
+  // Take the capture setting like the others
+  // The sequencer tags a window in the cycle before its start, so it is given the setting that
+  // is in force from the next cycle, including one landing in this cycle.
+  assign capture_take = req.landed || (write && !held);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_now <= '0;
+    end else if (capture_take) begin
+      capture_now <= capture_next;
     end
   end
 
@@ -181,6 +201,8 @@ module tbx_settings
   assign rsp.headroom         = headroom_line[HEADROOM_STAGES-1];
   assign rsp.fe_cfg           = fe_apply;
   assign rsp.track            = track_now;
+  assign rsp.capture_written  = capture_written;
+  assign rsp.capture          = capture_take ? capture_next : capture_now;
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals

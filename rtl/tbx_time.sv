@@ -163,6 +163,7 @@ module tbx_time
   logic                                track_on_now;
   logic        [ TRACK_COUNT_BITS-1:0] track_count;
   logic                                track_landed;
+  capture_tag_t                        capture;
   desc_push_t                          push;
 
   // Advance the sample counter
@@ -392,6 +393,7 @@ module tbx_time
       present_idle_on <= 1'b0;
       track_count     <= '0;
       track_landed    <= 1'b0;
+      capture         <= '0;
     end else begin
       epoch_inc       <= epoch + 1'b1;
       landed          <= cs_first && plan_mid.land && !plan_mid.land_track && !loading;
@@ -431,6 +433,7 @@ module tbx_time
         end
         if (plan_last.win_start) begin
           n_active <= plan_last.n;
+          capture  <= req.capture_next;
           if (plan_last.first) begin
             epoch <= epoch_inc;
           end
@@ -484,6 +487,7 @@ module tbx_time
             land: present.track_land,
             clear: present_clear
         };
+        push.desc.capture   <= capture;
       end
     end
   end
@@ -562,6 +566,7 @@ module tbx_time
   assign rsp.count           = tick.count;
   assign rsp.track_landed    = track_landed;
   assign rsp.track_on        = track_on_now;
+  assign rsp.capture         = capture;
 
   // Qualify the pulses
   tbx_pps #(

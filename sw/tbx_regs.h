@@ -67,6 +67,20 @@
 #define TBX_TRACK_OUTLIERS 0x224u
 #define TBX_TRACK_REACQUIRES 0x228u
 #define TBX_TRACK_BOUND_HITS 0x22Cu
+#define TBX_CAPTURE_MODE 0x280u
+#define TBX_CAPTURE_STATUS 0x284u
+#define TBX_CAPTURE_CONTROL 0x288u
+#define TBX_CAPTURE_TIMING 0x28Cu
+#define TBX_CAPTURE_COINCIDENCE 0x290u
+#define TBX_CAPTURE_TRIGGERS 0x2A0u
+#define TBX_CAPTURE_EVENTS 0x2A4u
+#define TBX_CAPTURE_LOST 0x2A8u
+#define TBX_CAPTURE_VETOED 0x2ACu
+#define TBX_CAPTURE_ABORTED 0x2B0u
+#define TBX_CAPTURE_TRUNCATED 0x2B4u
+#define TBX_CAPTURE_COINCIDENT 0x2B8u
+#define TBX_CAPTURE_DROPS 0x2BCu
+#define TBX_CAPTURE_TONE 0x4000u
 #define TBX_TABLE 0x8000u
 #define TBX_TRACK_TONE 0xC000u
 
@@ -243,6 +257,38 @@
 #define TBX_TRACK_HYSTERESIS_MASK 0x0000FF00u
 #define TBX_TRACK_STEP_RESET 0x00002001u
 
+/* CAPTURE_MODE and CAPTURE_STATUS, OFF only with WINDOWS; the mode reads the value written last */
+#define TBX_CAPTURE_ON 0x01u
+#define TBX_CAPTURE_OUTPUT_SHIFT 4
+#define TBX_CAPTURE_OUTPUT_MASK 0x30u
+#define TBX_CAPTURE_OUTPUT_WINDOWS 0u
+#define TBX_CAPTURE_OUTPUT_BOTH 1u
+#define TBX_CAPTURE_OUTPUT_EVENTS 2u
+
+/* CAPTURE_CONTROL, baseline gain shift 0 to 12 */
+#define TBX_CAPTURE_NEGATIVE 0x0001u
+#define TBX_CAPTURE_VETO 0x0002u
+#define TBX_CAPTURE_GAIN_SHIFT 8
+#define TBX_CAPTURE_GAIN_MASK 0x0F00u
+#define TBX_CAPTURE_GAIN_MAX 12u
+#define TBX_CAPTURE_END_SHIFT 12
+#define TBX_CAPTURE_END_MASK 0xF000u
+#define TBX_CAPTURE_CONTROL_RESET 0x00001401u
+
+/* CAPTURE_TIMING in records, maximum length 2 to 255, warm-up 0 counts as 1 */
+#define TBX_CAPTURE_HOLDOFF_SHIFT 0
+#define TBX_CAPTURE_HOLDOFF_MASK 0x000000FFu
+#define TBX_CAPTURE_LENGTH_SHIFT 8
+#define TBX_CAPTURE_LENGTH_MASK 0x0000FF00u
+#define TBX_CAPTURE_LENGTH_MIN 2u
+#define TBX_CAPTURE_WARMUP_SHIFT 16
+#define TBX_CAPTURE_WARMUP_MASK 0x00FF0000u
+#define TBX_CAPTURE_TIMING_RESET 0x00104004u
+
+/* CAPTURE_COINCIDENCE */
+#define TBX_CAPTURE_COINCIDENCE_MASK 0x00000FFFu
+#define TBX_CAPTURE_COINCIDENCE_RESET 16u
+
 /* Tone table */
 #define TBX_TABLE_BANK_STRIDE 0x2000u
 #define TBX_TABLE_ENTRY_STRIDE 8u
@@ -286,6 +332,34 @@
 #define TBX_TRACK_DECIDED_SHIFT 16
 #define TBX_TRACK_DECIDED_MASK 0xFFFF0000u
 
+/* Per-tone capture region, four words a tone; an access waits for the capture unit */
+#define TBX_CAPTURE_TONE_STRIDE 16u
+#define TBX_CAPTURE_THRESHOLD 0u
+#define TBX_CAPTURE_ENABLE 4u
+#define TBX_CAPTURE_BASELINE 8u
+#define TBX_CAPTURE_STATE 12u
+#define TBX_CAPTURE_TONE_ADDR(tone, word) \
+  (TBX_CAPTURE_TONE + (uint32_t)(tone) * TBX_CAPTURE_TONE_STRIDE + (uint32_t)(word))
+
+/* CAPTURE_THRESHOLD in 1/256 bin */
+#define TBX_CAPTURE_THRESHOLD_MASK 0x0000FFFFu
+
+/* CAPTURE_ENABLE */
+#define TBX_CAPTURE_ENABLE_TONE 0x1u
+
+/* CAPTURE_BASELINE, read only, 32-bit signed in 2^-20 bin */
+#define TBX_CAPTURE_BASELINE_FRACTION_BITS 20
+
+/* CAPTURE_STATE, read only */
+#define TBX_CAPTURE_PHASE_SHIFT 0
+#define TBX_CAPTURE_PHASE_MASK 0x00000003u
+#define TBX_CAPTURE_COUNT_SHIFT 8
+#define TBX_CAPTURE_COUNT_MASK 0x0000FF00u
+#define TBX_CAPTURE_PHASE_WARMUP 0u
+#define TBX_CAPTURE_PHASE_IDLE 1u
+#define TBX_CAPTURE_PHASE_ACTIVE 2u
+#define TBX_CAPTURE_PHASE_HOLDOFF 3u
+
 /* Pack a table entry */
 static inline uint32_t tbx_word0(uint16_t freq, uint16_t offset)
 {
@@ -301,6 +375,13 @@ static inline uint32_t tbx_word1(unsigned amp, int enable)
 static inline uint32_t tbx_track_eta(int16_t re, int16_t im)
 {
   return ((uint32_t)(uint16_t)im << TBX_TRACK_ETA_IM_SHIFT) | (uint32_t)(uint16_t)re;
+}
+
+/* Pack a capture setting */
+static inline uint32_t tbx_capture_mode(int on, unsigned output)
+{
+  return (on ? TBX_CAPTURE_ON : 0u)
+         | ((output << TBX_CAPTURE_OUTPUT_SHIFT) & TBX_CAPTURE_OUTPUT_MASK);
 }
 
 #endif /* TBX_REGS_H */

@@ -7,7 +7,9 @@ module tbx_regs_formal
     // Longest wait of a table access, behind the clear pass and then a staging pass of the same bank
     parameter int unsigned WAIT_LIMIT = 2 * TONES - 1,
     // Longest wait of a region access, which the loop bounds
-    parameter int unsigned REGION_LIMIT = 3 * TONES / 2 + 32
+    parameter int unsigned REGION_LIMIT = 3 * TONES / 2 + 32,
+    // Longest wait of a capture region access, which the capture unit bounds
+    parameter int unsigned CAPTURE_LIMIT = TONES / 2 + 32
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -17,14 +19,17 @@ module tbx_regs_formal
     input events_t    events,
     input mon_events_t mon_events,
     input pps_status_t pps_status,
-    input track_status_t track_status
+    input track_status_t track_status,
+    input capture_status_t capture_status,
+    input event_status_t event_status
 );
 
   localparam cfg_t CFG = '{
       tones: TONES,
       taps: CFG_SMALL.taps,
       delay_depth: CFG_SMALL.delay_depth,
-      desc_depth: CFG_SMALL.desc_depth
+      desc_depth: CFG_SMALL.desc_depth,
+      event_max: CFG_SMALL.event_max
   };
   localparam int unsigned COUNTERS = 7;
   localparam int unsigned WAIT_BITS = $clog2(((WAIT_LIMIT > REGION_LIMIT) ? WAIT_LIMIT
@@ -40,6 +45,10 @@ module tbx_regs_formal
   pps_cfg_t                    pps_cfg;
   track_ctl_t                  track_ctl;
   track_ctl_t                  last_ctl;
+  capture_ctl_t                capture_ctl;
+  capture_ctl_t                last_capture_ctl;
+  logic                        last_capture_wait;
+  logic                        capture_space;
   logic                        last_region_wait;
   logic                        region_space;
   logic                        started = 1'b0;
@@ -71,12 +80,16 @@ module tbx_regs_formal
       .pps_cfg   (pps_cfg),
       .pps_status(pps_status),
       .track_ctl   (track_ctl),
-      .track_status(track_status)
+      .track_status(track_status),
+      .capture_ctl   (capture_ctl),
+      .capture_status(capture_status),
+      .event_status  (event_status)
   );
 
   assign access = apb_req.psel && apb_req.penable;
   assign table_space = apb_req.paddr[15:14] == 2'b10;
   assign region_space = apb_req.paddr[15:14] == 2'b11;
+  assign capture_space = apb_req.paddr[15:14] == 2'b01;
   assign rejected_write = apb_rsp.pready && apb_rsp.pslverr && apb_req.pwrite;
 
   // Reset once at the start
@@ -111,15 +124,29 @@ module tbx_regs_formal
 `endif
   end
 
+  // Answer the capture region as the capture unit does, at most CAPTURE_LIMIT cycles into the access
+  always_comb begin
+    assume (!capture_status.region_done || capture_ctl.region_access);
+    assume (capture_status.triggers <= 2'd2 && capture_status.truncated <= 2'd2
+        && event_status.lost <= 2'd2);
+`ifdef CHECK_WAIT
+    assume (!capture_ctl.region_access || waited < WAIT_BITS'(CAPTURE_LIMIT)
+        || capture_status.region_done);
+`endif
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_region_wait <= 1'b0;
+      last_region_wait  <= 1'b0;
+      last_capture_wait <= 1'b0;
     end else begin
-      last_region_wait <= track_ctl.region_access && !track_status.region_done;
+      last_region_wait  <= track_ctl.region_access && !track_status.region_done;
+      last_capture_wait <= capture_ctl.region_access && !capture_status.region_done;
     end
   end
 
   always_ff @(posedge clk) last_ctl <= track_ctl;
+  always_ff @(posedge clk) last_capture_ctl <= capture_ctl;
 
   // Follow the APB4 phases
   always_ff @(posedge clk or negedge rst_n) begin
@@ -175,6 +202,8 @@ module tbx_regs_formal
     track_mode_e              track_mode;
     track_cfg_t               track_cfg;
     logic                     track_written;
+    capture_cfg_t             capture_cfg;
+    capture_tag_t             capture_written;
   } state_t;
 
   state_t                  now;
@@ -199,7 +228,9 @@ module tbx_regs_formal
           count_high: dut.u_main.count_high,
           track_mode: dut.track_mode,
           track_cfg: dut.track_cfg,
-          track_written: dut.change_rsp.track_written
+          track_written: dut.change_rsp.track_written,
+          capture_cfg: dut.capture_cfg,
+          capture_written: dut.change_rsp.capture_written
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -329,10 +360,12 @@ module tbx_regs_formal
     p_no_response_unasked : assert (!apb_rsp.pready || access);
     p_error_with_ready : assert (!apb_rsp.pslverr || apb_rsp.pready);
     if (rst_n) begin
-      p_register_no_wait : assert (!access || table_space || region_space || apb_rsp.pready);
+      p_register_no_wait : assert (!access || table_space || region_space || capture_space
+          || apb_rsp.pready);
 `ifdef CHECK_WAIT
       p_table_wait_bound : assert (!table_space || waited <= WAIT_BITS'(WAIT_LIMIT));
       p_region_wait_bound : assert (!region_space || waited <= WAIT_BITS'(REGION_LIMIT));
+      p_capture_wait_bound : assert (!capture_space || waited <= WAIT_BITS'(CAPTURE_LIMIT));
 `elsif CHECK_REJECTED
       p_rejected_keeps_state : assert (!check_state || now == previous);
       p_rejected_keeps_counters : assert (!check_state || counter_kept == '1);
@@ -352,7 +385,18 @@ module tbx_regs_formal
       p_region_in_range : assert (!track_ctl.region_access || (track_ctl.region_tone < TONES
           && (!track_ctl.region_write || track_ctl.region_word < 2'd2)));
       p_rejected_no_region : assert (!(apb_rsp.pready && apb_rsp.pslverr)
-          || !track_ctl.region_access);
+          || !(track_ctl.region_access || capture_ctl.region_access));
+      p_capture_waits_for_done : assert (!capture_ctl.region_access || apb_rsp.pready
+          == capture_status.region_done);
+      p_capture_held : assert (!last_capture_wait || (capture_ctl.region_access
+          && capture_ctl.region_write == last_capture_ctl.region_write
+          && capture_ctl.region_tone == last_capture_ctl.region_tone
+          && capture_ctl.region_word == last_capture_ctl.region_word
+          && capture_ctl.region_wdata == last_capture_ctl.region_wdata));
+      p_capture_in_range : assert (!capture_ctl.region_access
+          || (capture_ctl.region_tone < TONES
+          && (!capture_ctl.region_write || capture_ctl.region_word < 2'd2)));
+      p_one_region : assert (!(track_ctl.region_access && capture_ctl.region_access));
       p_no_track_over_host : assert (!(dut.u_change.table_req.stage_start
           && dut.u_change.table_req.stage_track) || !dut.u_change.pending);
       p_cancel_with_tracking : assert (!dut.u_change.table_req.stage_cancel

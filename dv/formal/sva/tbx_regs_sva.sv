@@ -28,15 +28,20 @@ module tbx_regs_sva
   // Longest wait of a region access, behind a drain and a tracking pass of the loop
   localparam int unsigned REGION_LIMIT = 3 * TONES / 2 + 32;
 
+  // Longest wait of a capture region access, behind a drain
+  localparam int unsigned CAPTURE_LIMIT = TONES / 2 + 32;
+
   logic                      access;
   logic                      table_space;
   logic                      region_space;
+  logic                      capture_space;
   logic                      rejected_write;
   logic [COUNTERS-1:0][31:0] counted;
 
   assign access = apb_req.psel && apb_req.penable;
   assign table_space = apb_req.paddr[15:14] == 2'b10;
   assign region_space = apb_req.paddr[15:14] == 2'b11;
+  assign capture_space = apb_req.paddr[15:14] == 2'b01;
   assign rejected_write = apb_rsp.pready && apb_rsp.pslverr && apb_req.pwrite;
 
   // Counters as the events alone leave them
@@ -57,7 +62,7 @@ module tbx_regs_sva
 
   a_register_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && !table_space && !region_space |-> apb_rsp.pready)
+      access && !table_space && !region_space && !capture_space |-> apb_rsp.pready)
   else $error("register access at 0x%04h waited", apb_req.paddr);
 
   a_table_wait_bound :
@@ -70,10 +75,16 @@ module tbx_regs_sva
       access && region_space |-> ##[0:REGION_LIMIT] apb_rsp.pready)
   else $error("region access at 0x%04h waited over %0d cycles", apb_req.paddr, REGION_LIMIT);
 
+  a_capture_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && capture_space |-> ##[0:CAPTURE_LIMIT] apb_rsp.pready)
+  else $error("capture region access at 0x%04h waited over %0d cycles", apb_req.paddr,
+              CAPTURE_LIMIT);
+
   a_rejected_no_region :
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_rsp.pready && apb_rsp.pslverr |-> !region_request)
-  else $error("rejected access reached the loop");
+  else $error("rejected access reached the loop or the capture unit");
 
   a_rejected_no_command :
   assert property (@(posedge clk) disable iff (!rst_n) rejected_write |-> !start && !stop)
@@ -103,7 +114,8 @@ bind tbx_regs tbx_regs_sva #(
     .TONES     (CFG.tones),
     .COUNTERS  (7),
     .STATE_BITS(2 * WINDOW_BITS + 5 + DELAY_BITS + HEADROOM_BITS + $bits(fe_cfg_t) + 64
-                + $bits(track_mode_e) + $bits(track_cfg_t) + 1)
+                + $bits(track_mode_e) + $bits(track_cfg_t) + 1 + $bits(capture_cfg_t)
+                + $bits(capture_tag_t))
 ) u_formal_sva (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -113,12 +125,13 @@ bind tbx_regs tbx_regs_sva #(
     .stop      (time_req.stop),
     .time_rsp  (time_rsp),
     .host_write(host_en && host_we),
-    .region_request(track_ctl.region_access),
+    .region_request(track_ctl.region_access || capture_ctl.region_access),
     .track_request(track_status.request),
     .state     ({u_main.n_next, u_change.n_pending, u_change.pending, u_change.pending_swap,
                  u_change.pending_new_n, u_change.active_bank, u_change.stage_bank, u_main.delay,
                  change_rsp.headroom_written, change_rsp.fe_written, word0, u_main.count_high,
-                 track_mode, track_cfg, change_rsp.track_written}),
+                 track_mode, track_cfg, change_rsp.track_written, capture_cfg,
+                 change_rsp.capture_written}),
     .counter   ({u_main.u_counters.counter[6], u_main.u_counters.counter[5],
                  u_main.u_counters.counter[4], u_main.u_counters.counter[3],
                  u_main.u_counters.counter[2], u_main.u_counters.counter[1],

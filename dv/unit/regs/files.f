@@ -16,6 +16,7 @@ rtl/tbx_table.sv
 rtl/tbx_change.sv
 rtl/tbx_main_regs.sv
 rtl/tbx_track_regs.sv
+rtl/tbx_capture_regs.sv
 rtl/tbx_regs.sv
 rtl/tbx_pps.sv
 rtl/tbx_time.sv

@@ -67,6 +67,13 @@ module tb_regs_env
   localparam logic [15:0] TRACK_OUTLIER = 16'h214;
   localparam logic [15:0] TRACK_STEP = 16'h218;
   localparam logic [15:0] TRACK_COUNTER_BASE = 16'h220;
+  localparam logic [15:0] CAPTURE_MODE = 16'h280;
+  localparam logic [15:0] CAPTURE_STATUS = 16'h284;
+  localparam logic [15:0] CAPTURE_CONTROL = 16'h288;
+  localparam logic [15:0] CAPTURE_TIMING = 16'h28C;
+  localparam logic [15:0] CAPTURE_COINCIDENCE = 16'h290;
+  localparam logic [15:0] CAPTURE_COUNTER_BASE = 16'h2A0;
+  localparam logic [15:0] CAPTURE_REGION_BASE = 16'h4000;
   localparam logic [15:0] REGION_BASE = 16'hC000;
   localparam logic [15:0] TABLE_BASE = 16'h8000;
   localparam int unsigned COUNTERS = 7;
@@ -105,6 +112,11 @@ module tb_regs_env
   localparam logic [31:0] SWEEP_LATE = 32'h2_0000;
   localparam longint HEADROOM_LAG = 8;
   localparam longint FE_LAG = 10;
+  localparam longint CAPTURE_WAIT_LIMIT = TONES / 2 + 32;
+  localparam int unsigned CAPTURE_COUNTERS = 8;
+  localparam logic [31:0] CAPTURE_ON = 32'h01;
+  localparam logic [31:0] CAPTURE_BOTH = 32'h10;
+  localparam logic [31:0] CAPTURE_EVENTS = 32'h20;
 
   // One marker seen or expected at a generator index
   typedef struct {
@@ -203,6 +215,19 @@ module tb_regs_env
   longint                         host_pass_cycles;
   track_tag_t                     tag_seen;
 
+  // Capture stand-in, and the capture tags seen at starts and at the register
+  capture_ctl_t                   capture_ctl;
+  capture_status_t                capture_status = '0;
+  event_status_t                  event_status = '0;
+  logic       [31:0]              capture_word [TONES] [4];
+  int                             capture_latency = 1;
+  longint                         capture_busy_until = -1;
+  longint                         capture_done_at;
+  longint                         capture_accesses;
+  capture_tag_t                   capture_at_start[longint];
+  capture_tag_t                   capture_before;
+  longint                         capture_changed_at[$];
+
   // Test model
   entry_t                         table_model  [    2] [TONES];
   longint                         epoch_model;
@@ -231,7 +256,10 @@ module tb_regs_env
       .pps_cfg   (pps_cfg),
       .pps_status(pps_status),
       .track_ctl   (track_ctl),
-      .track_status(track_status)
+      .track_status(track_status),
+      .capture_ctl   (capture_ctl),
+      .capture_status(capture_status),
+      .event_status  (event_status)
   );
 
   tbx_time #(
@@ -294,6 +322,8 @@ module tb_regs_env
         seen[seen.size()-1].first = desc_push.desc.first;
         check_value("epoch register at a start", longint'(time_rsp.epoch),
                     longint'(desc_push.desc.epoch));
+        check(time_rsp.capture == desc_push.desc.capture, "capture status at a start");
+        capture_at_start[push_index] = desc_push.desc.capture;
         check_value("N_ACTIVE at a start", longint'(time_rsp.n_active), longint'(desc_push.desc.n));
         check_value("epoch step", longint'(desc_push.desc.epoch),
                     epoch_seen + (desc_push.desc.first ? 1 : 0));
@@ -362,6 +392,11 @@ module tb_regs_env
         settled_at.push_back(cyc);
       end
 
+      if (time_rsp.capture != capture_before) begin
+        capture_changed_at.push_back(cyc);
+      end
+      capture_before = time_rsp.capture;
+
       if (tick.cs_first) begin
         fe_seen[cyc/2] = fe_cfg;
       end else begin
@@ -373,9 +408,75 @@ module tb_regs_env
         check_value("delay at its write pulse", longint'(tone_cfg.delay), delay_model);
       end
     end else begin
-      ready_before = 1'b0;
-      push_due     = 1'b0;
-      run_before   = 1'b0;
+      ready_before   = 1'b0;
+      push_due       = 1'b0;
+      run_before     = 1'b0;
+      capture_before = '0;
+    end
+  end
+
+  // Answer the capture region as tbx_pulse does, capture_latency cycles into its access, counted
+  // from the end of a busy span when one is set
+  initial begin
+    logic [31:0] rdata_next;
+    bit done_next;
+    bit done_before;
+    longint waited;
+    capture_ctl_t held;
+    done_before = 1'b0;
+    waited = 0;
+    held = '0;
+    forever begin
+      @(negedge clk);
+      done_next  = 1'b0;
+      rdata_next = '0;
+      if (rst_n !== 1'b1) begin
+        waited = 0;
+      end else begin
+        if (done_before) begin
+          check(!capture_ctl.region_access, "capture region request held after region_done");
+        end
+        check(!(capture_ctl.region_access && track_ctl.region_access),
+              "both regions asked at once");
+        if (capture_status.region_done) begin
+          check(apb_rsp.pready === 1'b1, "no APB completion in the cycle of region_done");
+          check(!$isunknown(apb_rsp.prdata), "unknown read data of a capture region access");
+          capture_done_at = cyc;
+          waited = 0;
+        end else if (capture_ctl.region_access) begin
+          if (waited > 0) begin
+            check(capture_ctl.region_write == held.region_write
+                  && capture_ctl.region_tone == held.region_tone
+                  && capture_ctl.region_word == held.region_word
+                  && (!held.region_write || capture_ctl.region_wdata == held.region_wdata),
+                  "capture region request changed while waiting");
+          end else begin
+            capture_accesses++;
+          end
+          held = capture_ctl;
+          waited++;
+          check(apb_rsp.pready !== 1'b1, "capture region access completed without region_done");
+          check(int'(capture_ctl.region_tone) < TONES, "capture region tone beyond the tone count");
+          check(!capture_ctl.region_write || capture_ctl.region_word < 2,
+                "write of a read-only capture word reached the capture unit");
+          if (cyc >= capture_busy_until && waited >= capture_latency) begin
+            done_next = 1'b1;
+            if (capture_ctl.region_write) begin
+              capture_word[capture_ctl.region_tone][capture_ctl.region_word] =
+                  capture_ctl.region_wdata;
+            end else begin
+              rdata_next = capture_word[capture_ctl.region_tone][capture_ctl.region_word];
+            end
+          end
+        end else begin
+          waited = 0;
+        end
+        done_before = capture_status.region_done;
+      end
+      @(posedge clk);
+      #(DRIVE_SKEW);
+      capture_status.region_done  = done_next;
+      capture_status.region_rdata = rdata_next;
     end
   end
 
@@ -706,8 +807,18 @@ module tb_regs_env
       decided[tone] = 0;
       for (int word = 0; word < 4; word++) begin
         region_word[tone][word] = 32'h0;
+        capture_word[tone][word] = 32'h0;
       end
     end
+    capture_accesses = 0;
+    capture_busy_until = -1;
+    capture_latency = 1;
+    capture_at_start.delete();
+    capture_changed_at.delete();
+    capture_status.triggers = '0;
+    capture_status.truncated = '0;
+    capture_status.aborted = '0;
+    event_status = '0;
     delay_model = DELAY_RESET;
     for (int bank = 0; bank < 2; bank++) begin
       for (int tone = 0; tone < TONES; tone++) begin
@@ -1015,12 +1126,14 @@ module tb_regs_env
     expect_reject(1'b0, 16'h00A0, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h00D8, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b1, 16'h00DC, 1, 4'hF, E_ADDRESS);
-    expect_reject(1'b0, 16'h7FFC, 0, 4'h0, E_ADDRESS);
+    if (TONES < 1024) begin
+      expect_reject(1'b0, 16'h7FFC, 0, 4'h0, E_ADDRESS);
+    end
     expect_reject(1'b0, 16'h0002, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h8001, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'hC002, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b1, 16'hC00C, 0, 4'hF, E_ADDRESS);
-    expect_reject(1'b0, 16'h0280, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h0294, 0, 4'h0, E_ADDRESS);
     if (TONES < 1024) begin
       expect_reject(1'b0, entry_address(0, TONES, 0), 0, 4'h0, E_ADDRESS);
       expect_reject(1'b0, entry_address(1, TONES, 1), 0, 4'h0, E_ADDRESS);
@@ -1529,10 +1642,15 @@ module tb_regs_env
 
   // Bring up N = 1024 from bank 1 and start, returning the first start
   task automatic start_short_windows(input string step, output longint first);
+    reset_plain();
+    start_windows(step, first);
+  endtask
+
+  // Bring up N = 1024 from bank 1 and start, without a reset
+  task automatic start_windows(input string step, output longint first);
     logic [31:0] rdata;
     bit error;
     longint done_cycle;
-    reset_plain();
     for (int tone = 0; tone < TONES; tone++) begin
       write_entry(1, tone, random_entry());
     end
@@ -2185,7 +2303,6 @@ module tb_regs_env
     expect_reject(1'b0, 16'h0230, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h027C, 0, 4'h0, E_ADDRESS);
     expect_reject(1'b0, 16'h0202, 0, 4'h0, E_ADDRESS);
-    expect_reject(1'b0, 16'h0280, 0, 4'h0, E_ADDRESS);
     read_expect(TRACK_MODE, 0);
     read_expect(TRACK_STEP, 32'h0000_4003);
     read_expect(TRACK_SCALE, 32'h13);
@@ -2581,6 +2698,412 @@ module tb_regs_env
     read_expect(ERROR, 0);
   endtask
 
+
+  // Capture page
+  function automatic logic [15:0] capture_address(input int tone, input int word);
+    return CAPTURE_REGION_BASE + 16'(16 * tone) + 16'(4 * word);
+  endfunction
+
+  function automatic capture_tag_t capture_tag(input logic [31:0] mode);
+    capture_tag_t tag;
+    tag.on = mode[0];
+    tag.output_sel = output_sel_e'(mode[5:4]);
+    return tag;
+  endfunction
+
+  // Capture region access that must complete when the stand-in answers
+  task automatic capture_region_access(input bit write, input int tone, input int word,
+                                       input logic [31:0] data, output logic [31:0] rdata,
+                                       output longint waits);
+    bit error;
+    longint done_cycle;
+    longint begin_cycle;
+    longint accesses;
+    longint track_accesses;
+    accesses = capture_accesses;
+    track_accesses = region_accesses;
+    begin_cycle = cyc + 1;
+    apb(write, capture_address(tone, word), data, 4'hF, rdata, error, done_cycle);
+    check(!error, $sformatf("capture region access to tone %0d word %0d rejected", tone, word));
+    check_value("capture region requests of one access", capture_accesses - accesses, 1);
+    check_value("tracking region requests of a capture access", region_accesses, track_accesses);
+    check_value("capture region access completion", done_cycle, capture_done_at);
+    waits = done_cycle - begin_cycle;
+  endtask
+
+  // Drive one cycle of capture events and add them to the expected counts
+  task automatic capture_events(inout longint expected[CAPTURE_COUNTERS], input bit clear_cycle,
+                                input int cleared);
+    longint counts[CAPTURE_COUNTERS];
+    counts[0] = $urandom_range(0, 2);
+    counts[1] = $urandom_range(0, 1);
+    counts[2] = $urandom_range(0, 2);
+    counts[3] = $urandom_range(0, 1);
+    counts[4] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, TONES) : 0;
+    counts[5] = $urandom_range(0, 2);
+    counts[6] = $urandom_range(0, 1);
+    counts[7] = $urandom_range(0, 1);
+    if (clear_cycle && counts[cleared] == 0) begin
+      counts[cleared] = (cleared == 4) ? $urandom_range(1, TONES) : 1;
+    end
+    capture_status.triggers  = 2'(counts[0]);
+    event_status.sent        = 1'(counts[1]);
+    event_status.lost        = 2'(counts[2]);
+    event_status.vetoed      = 1'(counts[3]);
+    capture_status.aborted   = (TONE_INDEX_BITS + 1)'(counts[4]);
+    capture_status.truncated = 2'(counts[5]);
+    event_status.coincident  = 1'(counts[6]);
+    event_status.drop        = 1'(counts[7]);
+    for (int index = 0; index < CAPTURE_COUNTERS; index++) begin
+      if (clear_cycle && index == cleared) begin
+        expected[index] = counts[index];
+      end else begin
+        expected[index] += counts[index];
+        if (expected[index] > 64'hFFFF_FFFF) begin
+          expected[index] = 64'hFFFF_FFFF;
+        end
+      end
+    end
+    step();
+    capture_status.triggers  = '0;
+    capture_status.aborted   = '0;
+    capture_status.truncated = '0;
+    event_status             = '0;
+  endtask
+
+  task automatic check_capture_counters(input string step, input longint expected[CAPTURE_COUNTERS]);
+    for (int index = 0; index < CAPTURE_COUNTERS; index++) begin
+      logic [31:0] data;
+      read(CAPTURE_COUNTER_BASE + 16'(4 * index), data);
+      check_value($sformatf("%s: capture counter %0d", step, index), longint'(data),
+                  expected[index]);
+    end
+  endtask
+
+  // Capture page: reset values, fields, rejections, counters and the per-tone capture region
+  task automatic test_capture_page();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint waits;
+    longint expected[CAPTURE_COUNTERS];
+    int tone;
+    $display("tb_regs %s: capture page and per-tone capture region", name);
+
+    // Reset values, read in the first cycle after reset and after it
+    reset_with_access(1'b0, CAPTURE_CONTROL, 32'h0, rdata, error);
+    check(!error, "CAPTURE_CONTROL read in cycle 0");
+    check_value("CAPTURE_CONTROL in cycle 0", longint'(rdata), 32'h0000_1401);
+    read_expect(CAPTURE_MODE, 0);
+    read_expect(CAPTURE_STATUS, 0);
+    read_expect(CAPTURE_CONTROL, 32'h0000_1401);
+    read_expect(CAPTURE_TIMING, 32'h0010_4004);
+    read_expect(CAPTURE_COINCIDENCE, 32'h0000_0010);
+    for (int index = 0; index < CAPTURE_COUNTERS; index++) begin
+      read_expect(CAPTURE_COUNTER_BASE + 16'(4 * index), 0);
+    end
+    check(capture_ctl.cfg.negative && !capture_ctl.cfg.veto && capture_ctl.cfg.gain == 4
+            && capture_ctl.cfg.end_shift == 1 && capture_ctl.cfg.holdoff == 4
+            && capture_ctl.cfg.max_length == 64 && capture_ctl.cfg.warmup == 16
+            && capture_ctl.cfg.coincidence == 16, "capture settings after reset");
+    check(!capture_ctl.region_access && time_req.capture_next == '0,
+          "capture control after reset");
+
+    // Writes in the first cycle after reset
+    reset_with_access(1'b1, CAPTURE_TIMING, 32'h00FF_0203, rdata, error);
+    check(!error, "CAPTURE_TIMING write in cycle 0");
+    check(capture_ctl.cfg.holdoff == 3 && capture_ctl.cfg.max_length == 2
+            && capture_ctl.cfg.warmup == 255, "timing written in cycle 0");
+    read_expect(CAPTURE_TIMING, 32'h00FF_0203);
+    reset_with_access(1'b1, CAPTURE_MODE, CAPTURE_ON | CAPTURE_BOTH, rdata, error);
+    check(!error, "CAPTURE_MODE write in cycle 0");
+    check(time_req.capture_next == capture_tag(CAPTURE_ON | CAPTURE_BOTH),
+          "capture setting written in cycle 0");
+    read_expect(CAPTURE_MODE, CAPTURE_ON | CAPTURE_BOTH);
+    read(STATUS, rdata);
+    check(!rdata[9], "no settings pending after a capture write while idle");
+    reset_plain();
+
+    // Field masks, and the settings reach the capture unit in the cycle after the write
+    apb(1'b1, CAPTURE_CONTROL, 32'hFFFF_FCFF, 4'hF, rdata, error, done_cycle);
+    check(!error, "control write with G_b = 12");
+    check(capture_ctl.cfg.negative && capture_ctl.cfg.veto && capture_ctl.cfg.gain == 12
+            && capture_ctl.cfg.end_shift == 15, "control fields");
+    read_expect(CAPTURE_CONTROL, 32'h0000_FC03);
+    write_ok(CAPTURE_CONTROL, 32'h0000_0000);
+    check(!capture_ctl.cfg.negative && !capture_ctl.cfg.veto && capture_ctl.cfg.gain == 0
+            && capture_ctl.cfg.end_shift == 0, "control cleared");
+    read_expect(CAPTURE_CONTROL, 0);
+    write_ok(CAPTURE_TIMING, 32'hFFFF_FFFF);
+    read_expect(CAPTURE_TIMING, 32'h00FF_FFFF);
+    write_ok(CAPTURE_TIMING, 32'h0000_0200);
+    check(capture_ctl.cfg.holdoff == 0 && capture_ctl.cfg.max_length == 2
+            && capture_ctl.cfg.warmup == 0, "warm-up 0 passed on as written");
+    read_expect(CAPTURE_TIMING, 32'h0000_0200);
+    write_ok(CAPTURE_COINCIDENCE, 32'hFFFF_FFFF);
+    read_expect(CAPTURE_COINCIDENCE, 32'h0000_0FFF);
+    check(capture_ctl.cfg.coincidence == 12'hFFF, "coincidence limit");
+    write_ok(CAPTURE_CONTROL, 32'h0000_2C01);
+    write_ok(CAPTURE_TIMING, 32'h0008_3005);
+    write_ok(CAPTURE_COINCIDENCE, 32'h0000_0123);
+    write_ok(CAPTURE_MODE, 32'hFFFF_FFC1);
+    read_expect(CAPTURE_MODE, CAPTURE_ON);
+    write_ok(CAPTURE_MODE, 0);
+    read_expect(CAPTURE_MODE, 0);
+
+    // Rejections, the address rule first, none of which changes a register
+    expect_reject(1'b1, CAPTURE_MODE, 32'h0000_0030, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_MODE, 32'h0000_0031, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_MODE, CAPTURE_BOTH, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_MODE, CAPTURE_EVENTS, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_MODE, 32'hFFFF_FFFF, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_MODE, 32'hFFFF_FFEE, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_CONTROL, 32'h0000_0D00, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_CONTROL, 32'hFFFF_FFFF, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_TIMING, 32'h0000_0100, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_TIMING, 32'hFFFF_00FF, 4'hF, E_VALUE);
+    expect_reject(1'b1, CAPTURE_MODE, 32'h0000_0030, 4'h7, E_ADDRESS);
+    expect_reject(1'b1, CAPTURE_CONTROL, 32'h0000_0D00, 4'hE, E_ADDRESS);
+    expect_reject(1'b1, CAPTURE_TIMING, 32'h0000_0000, 4'h0, E_ADDRESS);
+    expect_reject(1'b1, CAPTURE_MODE + 16'd2, 32'h0000_0030, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, CAPTURE_STATUS, CAPTURE_ON, 4'hF, E_ADDRESS);
+    expect_reject(1'b0, CAPTURE_MODE + 16'd1, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h0294, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b1, 16'h0298, 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b0, 16'h029C, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b0, 16'h02C0, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b1, 16'h02FC, 1, 4'hF, E_ADDRESS);
+    read_expect(CAPTURE_MODE, 0);
+    read_expect(CAPTURE_CONTROL, 32'h0000_2C01);
+    read_expect(CAPTURE_TIMING, 32'h0008_3005);
+    read_expect(CAPTURE_COINCIDENCE, 32'h0000_0123);
+    read(STATUS, rdata);
+    check(!rdata[9], "no settings pending after rejected capture writes");
+    check(time_req.capture_next == '0, "capture setting after rejections");
+    check(capture_ctl.cfg.negative && !capture_ctl.cfg.veto && capture_ctl.cfg.gain == 12
+            && capture_ctl.cfg.end_shift == 2 && capture_ctl.cfg.holdoff == 5
+            && capture_ctl.cfg.max_length == 8'h30 && capture_ctl.cfg.warmup == 8
+            && capture_ctl.cfg.coincidence == 12'h123, "capture settings after rejections");
+
+    // Count up to two events a cycle, many aborted pulses at once, and clear in a cycle with events
+    for (int index = 0; index < CAPTURE_COUNTERS; index++) begin
+      expected[index] = 0;
+    end
+    repeat (40) begin
+      capture_events(expected, 1'b0, 0);
+    end
+    capture_status.aborted = (TONE_INDEX_BITS + 1)'(TONES);
+    expected[4] += TONES;
+    step();
+    capture_status.aborted = '0;
+    check_capture_counters("events", expected);
+    for (int index = 0; index < CAPTURE_COUNTERS; index++) begin
+      fork
+        apb(1'b1, CAPTURE_COUNTER_BASE + 16'(4 * index), 32'hFFFF_FFFF, 4'hF, rdata, error,
+            done_cycle);
+        begin
+          step();
+          capture_events(expected, 1'b1, index);
+        end
+      join
+      check(!error, "capture counter clear");
+      check_capture_counters($sformatf("clear of counter %0d with events", index), expected);
+    end
+
+    // Saturate a stepped counter and the summed one
+    @(negedge clk);
+    u_regs.u_capture_regs.u_counters.counter[0] = 32'hFFFF_FFFE;
+    u_regs.u_capture_regs.u_counters.counter[4] = 32'hFFFF_FFFF - 32'(TONES) + 32'd2;
+    expected[0] = 64'hFFFF_FFFE;
+    expected[4] = 64'hFFFF_FFFF - TONES + 2;
+    step();
+    capture_status.triggers = 2'd2;
+    capture_status.aborted = (TONE_INDEX_BITS + 1)'(TONES - 2);
+    step();
+    capture_status.aborted = (TONE_INDEX_BITS + 1)'(1);
+    step();
+    capture_status.triggers = '0;
+    capture_status.aborted = '0;
+    expected[0] = 64'hFFFF_FFFF;
+    expected[4] = 64'hFFFF_FFFF;
+    check_capture_counters("saturation", expected);
+    write_ok(CAPTURE_COUNTER_BASE + 16'd16, 0);
+    read_expect(CAPTURE_COUNTER_BASE + 16'd16, 0);
+
+    // Region words through the capture unit's port, at every answer latency, first and last tone
+    for (int latency = 1; latency <= 4; latency++) begin
+      logic [31:0] threshold;
+      logic [31:0] baseline;
+      logic [31:0] state;
+      capture_latency = latency;
+      tone = (latency == 1) ? 0 : (latency == 4) ? TONES - 1 : int'($urandom_range(1, TONES - 2));
+      threshold = $urandom();
+      capture_region_access(1'b1, tone, 0, threshold, rdata, waits);
+      check_value("capture region write wait", waits, latency);
+      check_value($sformatf("threshold of tone %0d at the capture unit", tone),
+                  longint'(capture_word[tone][0]), longint'(threshold));
+      capture_region_access(1'b1, tone, 1, 32'hFFFF_FFFF, rdata, waits);
+      check_value($sformatf("enable word of tone %0d at the capture unit", tone),
+                  longint'(capture_word[tone][1]), 32'hFFFF_FFFF);
+      capture_region_access(1'b0, tone, 0, 0, rdata, waits);
+      check_value("capture region read wait", waits, latency);
+      check_value($sformatf("threshold of tone %0d", tone), longint'(rdata), longint'(threshold));
+      baseline = $urandom();
+      state = $urandom();
+      capture_word[tone][2] = baseline;
+      capture_word[tone][3] = state;
+      capture_region_access(1'b0, tone, 2, 0, rdata, waits);
+      check_value("baseline word", longint'(rdata), longint'(baseline));
+      capture_region_access(1'b0, tone, 3, 0, rdata, waits);
+      check_value("state word", longint'(rdata), longint'(state));
+    end
+
+    // Region requests that never reach the capture unit
+    waits = capture_accesses;
+    expect_reject(1'b1, capture_address(0, 2), 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, capture_address(TONES - 1, 3), 1, 4'hF, E_ADDRESS);
+    expect_reject(1'b1, capture_address(1, 0), 1, 4'h7, E_ADDRESS);
+    expect_reject(1'b0, capture_address(2, 1) + 16'd1, 0, 4'h0, E_ADDRESS);
+    expect_reject(1'b1, capture_address(3, 0) + 16'd2, 0, 4'hF, E_ADDRESS);
+    if (TONES < 1024) begin
+      expect_reject(1'b0, capture_address(TONES, 0), 0, 4'h0, E_ADDRESS);
+      expect_reject(1'b1, capture_address(TONES, 1), 0, 4'hF, E_ADDRESS);
+      expect_reject(1'b0, 16'h7FFC, 0, 4'h0, E_ADDRESS);
+    end
+    check_value("capture region requests of rejected accesses", capture_accesses, waits);
+
+    // Wait out the longest busy span of the capture region
+    capture_latency = 4;
+    capture_busy_until = cyc + CAPTURE_WAIT_LIMIT;
+    capture_region_access(1'b0, TONES - 1, 1, 0, rdata, waits);
+    check_value("capture region wait behind a busy span", waits, CAPTURE_WAIT_LIMIT);
+    capture_busy_until = -1;
+    capture_latency = 1;
+    read_expect(ERROR, 0);
+  endtask
+
+  // Capture setting applied at once while idle and held while windows run
+  task automatic test_capture_setting();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint first;
+    longint landing;
+    longint boundary;
+    capture_tag_t both;
+    capture_tag_t events_only;
+    capture_tag_t windows_only;
+    $display("tb_regs %s: capture setting while idle and while running", name);
+    both = capture_tag(CAPTURE_ON | CAPTURE_BOTH);
+    events_only = capture_tag(CAPTURE_ON | CAPTURE_EVENTS);
+    windows_only = capture_tag(CAPTURE_ON);
+    reset_plain();
+
+    // Applied at once while idle, and shown at the next start
+    apb(1'b1, CAPTURE_MODE, CAPTURE_ON | CAPTURE_BOTH, 4'hF, rdata, error, done_cycle);
+    check(!error, "capture write while idle");
+    check(time_req.capture_next == both, "idle capture write in force at once");
+    read(STATUS, rdata);
+    check(!rdata[9], "settings pending after an idle capture write");
+    read_expect(CAPTURE_MODE, CAPTURE_ON | CAPTURE_BOTH);
+    read_expect(CAPTURE_STATUS, 0);
+    start_windows("capture setup", first);
+    check(capture_at_start.exists(first) && capture_at_start[first] == both,
+          "capture tag of the first start after an idle write");
+    check_value("capture status changes", capture_changed_at.size(), 1);
+    check_value("capture status change at the first start", capture_changed_at[0], 2 * first);
+    capture_changed_at.delete();
+    read_expect(CAPTURE_STATUS, CAPTURE_ON | CAPTURE_BOTH);
+
+    // Held while running, joined by a write in the last cycle before the landing start
+    apb(1'b1, CAPTURE_MODE, CAPTURE_ON | CAPTURE_EVENTS, 4'hF, rdata, error, done_cycle);
+    check(!error, "capture write while running");
+    landing = start_from(first, 1024, done_cycle / 2 + 4);
+    read(STATUS, rdata);
+    check(rdata[9], "settings pending after a capture write while running");
+    read_expect(CAPTURE_MODE, CAPTURE_ON | CAPTURE_EVENTS);
+    read_expect(CAPTURE_STATUS, CAPTURE_ON | CAPTURE_BOTH);
+    check(time_req.capture_next == both, "held capture setting kept from the sequencer");
+    write_at(2 * landing - 1, CAPTURE_MODE, CAPTURE_ON, error);
+    check(!error, "capture write in the last cycle before the start");
+    read(STATUS, rdata);
+    check(!rdata[9], "settings pending after the landing");
+    check_value("settings landed", settled_at.size(), 1);
+    check_value("settings landing cycle", settled_at[0], 2 * landing - 1);
+    settled_at.delete();
+    check_value("capture status changes at the landing", capture_changed_at.size(), 1);
+    check_value("capture status change at the landing start", capture_changed_at[0], 2 * landing);
+    capture_changed_at.delete();
+    check(capture_at_start[landing] == windows_only, "capture tag at the landing start");
+    for (longint start = first + 1024; start < landing; start += 1024) begin
+      check(capture_at_start[start] == both, $sformatf("capture tag at start %0d", start));
+    end
+    read_expect(CAPTURE_STATUS, CAPTURE_ON);
+    void'(expect_boundaries(first, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 0, 1, 1024);
+
+    // A write in the first cycle of a start waits for the next start
+    boundary = landing + 1024;
+    write_at(2 * boundary, CAPTURE_MODE, 0, error);
+    check(!error, "capture write in the first cycle of a start");
+    read(STATUS, rdata);
+    check(rdata[9], "settings pending after a write at a start");
+    wait_index(boundary + 1024 + 1);
+    check(capture_at_start[boundary] == windows_only, "capture tag at the start of the write");
+    check(capture_at_start[boundary + 1024] == '0, "capture tag at the next start");
+    check_value("capture status changes", capture_changed_at.size(), 1);
+    check_value("capture status change at the next start", capture_changed_at[0],
+                2 * (boundary + 1024));
+    capture_changed_at.delete();
+    check_value("settings landing at the next start", settled_at[0], 2 * (boundary + 1024) - 1);
+    settled_at.delete();
+    expect_mark(boundary, 1, 1, 0, 0, 0, 1024);
+    expect_mark(boundary + 1024, 1, 1, 0, 0, 1, 1024);
+    boundary += 1024;
+
+    // Held across a stop, joined by a headroom write while idle, landed at the next start
+    write_ok(CAPTURE_MODE, CAPTURE_ON | CAPTURE_BOTH);
+    apb(1'b1, CONTROL, STOP, 4'hF, rdata, error, done_cycle);
+    check(!error, "stop with a capture setting pending");
+    landing = start_from(boundary, 1024, done_cycle / 2 + 4);
+    void'(expect_boundaries(boundary, 1024, landing));
+    boundary = landing;
+    expect_mark(boundary, 0, 1, 0, 0, 0, 0);
+    wait_index(boundary + DELAY_RESET + 4);
+    read(STATUS, rdata);
+    check_value("state after the stop", longint'(rdata[1:0]), 0);
+    check(rdata[9], "capture setting held across the stop");
+    read_expect(CAPTURE_STATUS, 0);
+    check(time_req.capture_next == '0, "capture setting held while idle");
+    write_ok(HEADROOM, 5);
+    apb(1'b1, CONTROL, START, 4'hF, rdata, error, done_cycle);
+    check(!error, "start with a capture setting pending");
+    first = done_cycle / 2 + 4;
+    expect_mark(first, 1, 0, 0, 0, 1, 1024);
+    check_headroom("headroom landing with the capture setting", first, 4, 5);
+    check(capture_at_start[first] == both, "capture tag at a start from idle");
+    check_value("capture status change at a start from idle", capture_changed_at[0], 2 * first);
+    check_value("settings landing at a start from idle", settled_at[0], 2 * first - 1);
+    capture_changed_at.delete();
+    settled_at.delete();
+
+    // Applied at once after the stop with nothing pending, leaving the status of the last start
+    apb(1'b1, CONTROL, STOP, 4'hF, rdata, error, done_cycle);
+    check(!error, "stop");
+    boundary = start_from(first, 1024, done_cycle / 2 + 4);
+    void'(expect_boundaries(first, 1024, boundary));
+    expect_mark(boundary, 0, 1, 0, 0, 0, 0);
+    wait_index(boundary + DELAY_RESET + 4);
+    write_ok(CAPTURE_MODE, 0);
+    check(time_req.capture_next == '0, "idle capture write after a stop in force at once");
+    read(STATUS, rdata);
+    check(!rdata[9], "settings pending after an idle capture write");
+    read_expect(CAPTURE_STATUS, CAPTURE_ON | CAPTURE_BOTH);
+    check_value("settings landings while idle", settled_at.size(), 0);
+    check_value("capture status changes while idle", capture_changed_at.size(), 0);
+    check_marks("capture setting");
+  endtask
+
   initial begin
     name = (TONES > 64) ? "product" : "small";
     done = 1'b0;
@@ -2607,6 +3130,8 @@ module tb_regs_env
     test_pps_page();
     test_track_page();
     test_track_loop();
+    test_capture_page();
+    test_capture_setting();
 
     $display("tb_regs %s: done", name);
     done = 1'b1;
