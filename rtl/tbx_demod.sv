@@ -18,9 +18,11 @@ module tbx_demod
     input  time_flush_t    flush,
     output logic           drain_soon,
     output drain_pair_t    drain,
+    output frame_hdr_t     drain_hdr,
     input  track_pair_t    track_in,
     output track_discard_t discard,
     output logic           frame_ready,
+    output frame_hdr_t     frame_hdr,
     input  logic           frame_take,
     output rsp_t           rec,
     output logic           drop_event,
@@ -44,7 +46,9 @@ module tbx_demod
   localparam int unsigned DRAIN_CYCLE_BITS = $clog2(READY_CYCLE + 1);
   localparam logic [DRAIN_CYCLE_BITS-1:0] LAST_PAIR = DRAIN_CYCLE_BITS'(PAIRS - 1);
   localparam logic [DRAIN_CYCLE_BITS-1:0] READY_AT = DRAIN_CYCLE_BITS'(READY_CYCLE);
-  localparam int unsigned TRACK_LATENCY_MAX = 20;
+  // The last pair is written into its bank PAIRS + TRACK_LATENCY cycles after the drain starts.
+  // The write must be seen done two cycles later, by the cycle in which the window completes.
+  localparam int unsigned TRACK_LATENCY_MAX = TRACK_LEAD - 2;
   localparam int unsigned SOON_LEAD = 4;
   localparam int unsigned SOON_BITS = $clog2(SOON_LEAD + 1);
   localparam logic [CLOSE_BITS-1:0] CLOSE_SOON = CLOSE_BITS'(SOON_LEAD / 2 + 1);
@@ -297,6 +301,15 @@ module tbx_demod
     end
   end
 
+  // Header of the window being drained, with its final flags from the first pair on
+  // The flags bypass the bank header in the cycle they become final, as they do on the drain.
+  always_comb begin
+    drain_hdr = bank_hdr[pend_bank];
+    if (flags_final) begin
+      drain_hdr.win_flags[2:0] = flags_now;
+    end
+  end
+
   // Final flags, which take an abort or a counter load in their last cycle
   assign flags_now[FLAG_OVERRANGE] = close_overrange;
   assign flags_now[FLAG_CLIP]      = close_clip;
@@ -390,6 +403,7 @@ module tbx_demod
   assign wait_bank   = bank_state[1] == BANK_WAIT;
   assign any_wait    = (bank_state[0] == BANK_WAIT) || (bank_state[1] == BANK_WAIT);
   assign frame_ready = any_wait;
+  assign frame_hdr   = bank_hdr[wait_bank];
   assign take        = frame_take && any_wait;
   assign complete    = draining && (drain_cycle == READY_AT);
   assign drop        = complete && any_wait && !take;

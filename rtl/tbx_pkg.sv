@@ -82,7 +82,7 @@ package tbx_pkg;
   // TRACK_LEAD counts cycles from the first cycle of a drain to the cycle that asks for a
   // tracking pass, beyond the T / 2 cycles of the drain itself.
   localparam int unsigned TRACK_LEAD = 24;
-  localparam int unsigned LAT_TRACK = 4;
+  localparam int unsigned LAT_TRACK = 11;
   localparam int unsigned TRACK_COUNT_BITS = 4;
   localparam int unsigned TRACK_OFFSET_BITS = 11;
   localparam int unsigned TRACK_ESTIMATE_BITS = 20;
@@ -95,8 +95,10 @@ package tbx_pkg;
   // Photon-pulse capture
   // tbx_track hands the measurement of a drained pair to tbx_pulse STAGE_MEASURE cycles after the
   // pair left the dump registers, and takes its pulse bits PULSE_LEAD cycles after that.
+  // tbx_pulse hands the events of a pair to the event store STAGE_EVENT cycles after it left.
   localparam int unsigned STAGE_MEASURE = 8;
   localparam int unsigned PULSE_LEAD = 2;
+  localparam int unsigned STAGE_EVENT = 12;
   localparam int unsigned MEASURE_BITS = 20;
   localparam int unsigned BASELINE_FRACTION_BITS = 12;
   localparam int unsigned BASELINE_BITS = 32;

@@ -145,6 +145,7 @@ module tbx_qmon
   logic                             usable_1;
   logic                             active_1;
   logic                             retune_1;
+  logic                             pulse_1;
 
   // Pipelines
   mark_t                            mark_q       [  1:LATENCY];
@@ -240,9 +241,10 @@ module tbx_qmon
 
   // Stage 1: judge usability and look up the fresh and re-seed bits
   assign usable_1 = (rec_q[1].hdr.win_flags[FLAG_RECONFIG:FLAG_OVERRANGE] == '0)
-      && !rec_q[1].flags[FLAG_SATURATED] && !rec_q[1].flags[FLAG_RETUNE];
+      && !rec_q[1].flags[FLAG_SATURATED] && !rec_q[1].flags[FLAG_RETUNE] && !rec_q[1].pulse;
   assign active_1 = mark_q[1].valid && frame_q.enable && usable_1;
   assign retune_1 = mark_q[1].valid && frame_q.enable && rec_q[1].flags[FLAG_RETUNE];
+  assign pulse_1 = mark_q[1].valid && frame_q.enable && rec_q[1].pulse;
 
   always_comb begin
     ctl_1        = '0;
@@ -267,7 +269,7 @@ module tbx_qmon
     end
   end
 
-  // Mark a retuned tone for re-seeding, and clear the mark at a refresh or a usable record
+  // Mark a retuned or pulse tone for re-seeding, and clear the mark at a refresh or a usable record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reseed_q <= '0;
@@ -275,7 +277,7 @@ module tbx_qmon
       if (mark_q[1].valid && refresh_1) begin
         reseed_q <= '0;
       end
-      if (retune_1) begin
+      if (retune_1 || pulse_1) begin
         reseed_q[read_tone] <= 1'b1;
       end else if (active_1) begin
         reseed_q[read_tone] <= 1'b0;
@@ -762,6 +764,13 @@ module tbx_qmon
   ))
   else $error("tbx_qmon: retune bit changed");
 
+  a_pulse_passes :
+  assert property (@(posedge clk) disable iff (checks_off)
+    in.valid |-> ##LATENCY out.pulse == $past(
+      in.pulse, LATENCY
+  ))
+  else $error("tbx_qmon: pulse bit changed");
+
   a_substitute_with_glitch :
   assert property (@(posedge clk) disable iff (checks_off)
     out.valid && out.flags[FLAG_SUBSTITUTED] |-> out.flags[FLAG_GLITCH])
@@ -782,6 +791,16 @@ module tbx_qmon
   ))
   else $error("tbx_qmon: flagged window judged");
 
+  a_pulse_untouched :
+  assert property (@(posedge clk) disable iff (checks_off)
+    out.valid && out.pulse |-> out.flags[FLAG_WARMUP:FLAG_GLITCH] == '0 && !events.glitch
+        && out.i == $past(
+      in.i, LATENCY
+  ) && out.q == $past(
+      in.q, LATENCY
+  ))
+  else $error("tbx_qmon: pulse record judged or changed");
+
   a_write_after_read :
   assert property (@(posedge clk) disable iff (checks_off) writeback_10.write |-> $past(
       active_1, READ_TO_WRITE
@@ -799,6 +818,17 @@ module tbx_qmon
       read_tone
   )])
   else $error("tbx_qmon: retuned record left no re-seed mark");
+
+  a_pulse_marks :
+  assert property (@(posedge clk) disable iff (checks_off) pulse_1 |=> reseed_q[$past(
+      read_tone
+  )])
+  else $error("tbx_qmon: pulse record left no re-seed mark");
+
+  a_pulse_keeps_state :
+  assert property (@(posedge clk) disable iff (checks_off)
+    mark_q[1].valid && rec_q[1].pulse |-> !active_1)
+  else $error("tbx_qmon: pulse record taken as usable");
 
   a_usable_clears_mark :
   assert property (@(posedge clk) disable iff (checks_off) active_1 |=> !reseed_q[$past(

@@ -18,6 +18,8 @@ module tbx_track
     input  track_ctl_t     ctl,
     /* verilator lint_on UNUSEDSIGNAL */
     output track_pair_t    out,
+    output pulse_in_t      pulse_in,
+    input  pulse_bits_t    pulse_bits,
     output track_status_t  status
 );
 
@@ -36,10 +38,11 @@ module tbx_track
   // Pipeline stages, a pair on the drain port in cycle c is in stage s in cycle c + s
   localparam int unsigned STAGE_READ = 1;
   localparam int unsigned STAGE_STATE = 3;
+  localparam int unsigned STAGE_PULSE = STAGE_MEASURE + PULSE_LEAD;
   localparam int unsigned STAGE_OUT = LAT_TRACK;
-  localparam int unsigned STAGE_RUN = 9;
-  localparam int unsigned STAGE_BOUND = 11;
-  localparam int unsigned STAGE_WRITE = 14;
+  localparam int unsigned STAGE_RUN = 11;
+  localparam int unsigned STAGE_BOUND = 13;
+  localparam int unsigned STAGE_WRITE = 16;
   localparam int unsigned READ_TO_WRITE = STAGE_WRITE - STAGE_READ;
 
   // The request comes TRACK_LEAD + 1 cycles after the last pair
@@ -128,19 +131,21 @@ module tbx_track
   offset_t                                               applied_3         [        LANES];
   offset_t                                               decided_3         [        LANES];
   logic                                                  retune_3          [        LANES];
-  track_result_t                                         out_low_q;
-  track_result_t                                         out_high_q;
-  logic                                                  outlier_9         [        LANES];
-  logic                                                  reacquire_9       [        LANES];
-  logic                                                  bound_hit_11      [        LANES];
-  logic                                                  taken_11          [        LANES];
-  estimate_t                                             estimate_11       [        LANES];
-  offset_t                                               applied_14        [        LANES];
-  offset_t                                               decided_14        [        LANES];
-  estimate_t                                             estimate_14       [        LANES];
-  logic          [        RUN_BITS-1:0]                  run_14            [        LANES];
+  track_result_t [           LANES-1:0]                  record_q          [4:STAGE_OUT];
+  logic          [           LANES-1:0]                  pulse_10;
+  logic          [           LANES-1:0]                  pulse_q;
+  logic signed   [    MEASURE_BITS-1:0]                  target_8          [        LANES];
+  logic                                                  outlier_11        [        LANES];
+  logic                                                  reacquire_11      [        LANES];
+  logic                                                  bound_hit_13      [        LANES];
+  logic                                                  taken_13          [        LANES];
+  estimate_t                                             estimate_13       [        LANES];
+  offset_t                                               applied_16        [        LANES];
+  offset_t                                               decided_16        [        LANES];
+  estimate_t                                             estimate_16       [        LANES];
+  logic          [        RUN_BITS-1:0]                  run_16            [        LANES];
   pair_state_t                                           write_state;
-  logic                                                  moves_14;
+  logic                                                  moves_16;
   logic                                                  any_move_q;
 
   // Request and busy span
@@ -320,7 +325,10 @@ module tbx_track
     param_3 <= param_valid_2 ? pair_param_t'(param_rdata[mark_q[2].pair[0]]) : '0;
   end
 
-  // Stage 3 to 14: estimate and decide for both tones
+  // Take the pulse bits of the pair in stage 10
+  assign pulse_10 = pulse_bits.valid ? {pulse_bits.high, pulse_bits.low} : '0;
+
+  // Stage 3 to 16: estimate and decide for both tones
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign applied_3[lane] = offset_t'(state_3[lane].slot[select_q]);
     assign decided_3[lane] = offset_t'(state_3[lane].slot[!select_q]);
@@ -330,6 +338,7 @@ module tbx_track
         .cfg          (window_q.cfg),
         .measured     (window_q.measured),
         .decided      (window_q.decided),
+        .window_track (window_q.track),
         .retune_window(window_q.retune),
         .window_clean (window_q.clean),
         .acc_1        (acc_q[1][lane]),
@@ -340,53 +349,71 @@ module tbx_track
         .eta_re_3     (param_3[lane].eta_re),
         .eta_im_3     (param_3[lane].eta_im),
         .enable_3     (param_3[lane].enable),
+        .pulse_10     (pulse_10[lane]),
         .retune_3     (retune_3[lane]),
-        .outlier_9    (outlier_9[lane]),
-        .reacquire_9  (reacquire_9[lane]),
-        .bound_hit_11 (bound_hit_11[lane]),
-        .taken_11     (taken_11[lane]),
-        .estimate_11  (estimate_11[lane]),
-        .applied_14   (applied_14[lane]),
-        .decided_14   (decided_14[lane]),
-        .estimate_14  (estimate_14[lane]),
-        .run_14       (run_14[lane])
+        .target_8     (target_8[lane]),
+        .outlier_11   (outlier_11[lane]),
+        .reacquire_11 (reacquire_11[lane]),
+        .bound_hit_13 (bound_hit_13[lane]),
+        .taken_13     (taken_13[lane]),
+        .estimate_13  (estimate_13[lane]),
+        .applied_16   (applied_16[lane]),
+        .decided_16   (decided_16[lane]),
+        .estimate_16  (estimate_16[lane]),
+        .run_16       (run_16[lane])
     );
 
-    // Stage 14: form the new state word
-    assign write_state[lane].run = run_14[lane];
-    assign write_state[lane].estimate = estimate_14[lane];
-    assign write_state[lane].slot[0] = select_q ? decided_14[lane] : applied_14[lane];
-    assign write_state[lane].slot[1] = select_q ? applied_14[lane] : decided_14[lane];
+    // Stage 16: form the new state word
+    assign write_state[lane].run = run_16[lane];
+    assign write_state[lane].estimate = estimate_16[lane];
+    assign write_state[lane].slot[0] = select_q ? decided_16[lane] : applied_16[lane];
+    assign write_state[lane].slot[1] = select_q ? applied_16[lane] : decided_16[lane];
   end
 
   // Stage 3: send the record on with the offset in force and its retune bit
   always_ff @(posedge clk) begin
-    out_low_q.acc     <= acc_q[STAGE_STATE][0];
-    out_high_q.acc    <= acc_q[STAGE_STATE][1];
-    out_low_q.offset  <= window_q.track ? RECORD_OFFSET_BITS'(applied_3[0]) : '0;
-    out_high_q.offset <= window_q.track ? RECORD_OFFSET_BITS'(applied_3[1]) : '0;
-    out_low_q.retune  <= retune_3[0];
-    out_high_q.retune <= retune_3[1];
+    for (int lane = 0; lane < LANES; lane++) begin
+      record_q[4][lane].acc    <= acc_q[STAGE_STATE][lane];
+      record_q[4][lane].offset <= window_q.track ? RECORD_OFFSET_BITS'(applied_3[lane]) : '0;
+      record_q[4][lane].retune <= retune_3[lane];
+      record_q[4][lane].pulse  <= 1'b0;
+    end
+    for (int stage = 5; stage <= STAGE_OUT; stage++) begin
+      record_q[stage] <= record_q[stage-1];
+    end
+    pulse_q <= pulse_10;
   end
 
-  assign out = '{
-          valid: mark_q[STAGE_OUT].valid,
-          first: mark_q[STAGE_OUT].first,
-          last: mark_q[STAGE_OUT].last,
-          high: out_high_q,
-          low: out_low_q
+  // Stage 8: hand 256 p + e and the retune bit of both tones to capture
+  assign pulse_in = '{
+          valid: mark_q[STAGE_MEASURE].valid,
+          high: '{retune: record_q[STAGE_MEASURE][1].retune, meas: target_8[1]},
+          low: '{retune: record_q[STAGE_MEASURE][0].retune, meas: target_8[0]}
       };
 
+  // Stage 11: send the pair out with its pulse bits
+  always_comb begin
+    out = '{
+        valid: mark_q[STAGE_OUT].valid,
+        first: mark_q[STAGE_OUT].first,
+        last: mark_q[STAGE_OUT].last,
+        high: record_q[STAGE_OUT][1],
+        low: record_q[STAGE_OUT][0]
+    };
+    out.high.pulse = pulse_q[1];
+    out.low.pulse  = pulse_q[0];
+  end
+
   // Note whether the window moves any tone
-  assign moves_14 = window_q.decided
-      && ((decided_14[0] != applied_14[0]) || (decided_14[1] != applied_14[1]));
+  assign moves_16 = window_q.decided
+      && ((decided_16[0] != applied_16[0]) || (decided_16[1] != applied_16[1]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       any_move_q <= 1'b0;
     end else if (take_drain) begin
       any_move_q <= 1'b0;
-    end else if (mark_q[STAGE_WRITE].valid && moves_14) begin
+    end else if (mark_q[STAGE_WRITE].valid && moves_16) begin
       any_move_q <= 1'b1;
     end
   end
@@ -539,7 +566,7 @@ module tbx_track
   end
 
   // Share each bank between the drain, the pass and the region
-  // The drain reads pair k from bank k mod 2 and writes it back 13 cycles later, so the
+  // The drain reads pair k from bank k mod 2 and writes it back 15 cycles later, so the
   // write-back always meets a read of the other bank. The pass and the region use the
   // banks only outside the drain.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -605,17 +632,29 @@ module tbx_track
     status.region_rdata = region_done ? region_value : '0;
     status.in_flight = lockout_q && !cancelled_q;
     status.lockout = lockout_q;
-    status.outliers     = 2'(mark_q[STAGE_RUN].valid && outlier_9[0])
-        + 2'(mark_q[STAGE_RUN].valid && outlier_9[1]);
-    status.reacquires   = 2'(mark_q[STAGE_RUN].valid && reacquire_9[0])
-        + 2'(mark_q[STAGE_RUN].valid && reacquire_9[1]);
-    status.bound_hits   = 2'(mark_q[STAGE_BOUND].valid && bound_hit_11[0])
-        + 2'(mark_q[STAGE_BOUND].valid && bound_hit_11[1]);
+    status.outliers     = 2'(mark_q[STAGE_RUN].valid && outlier_11[0])
+        + 2'(mark_q[STAGE_RUN].valid && outlier_11[1]);
+    status.reacquires   = 2'(mark_q[STAGE_RUN].valid && reacquire_11[0])
+        + 2'(mark_q[STAGE_RUN].valid && reacquire_11[1]);
+    status.bound_hits   = 2'(mark_q[STAGE_BOUND].valid && bound_hit_13[0])
+        + 2'(mark_q[STAGE_BOUND].valid && bound_hit_13[1]);
   end
 
   // Keep the write-back an odd number of cycles after the read
   if (READ_TO_WRITE % 2 != 1) begin : g_even_write_back
     $error("tbx_track: write-back latency %0d is not odd", READ_TO_WRITE);
+  end
+
+  // Send the pairs out in the cycle after their pulse bits
+  if (STAGE_OUT != STAGE_PULSE + 1) begin : g_out_stage
+    $error("tbx_track: pairs leave in stage %0d, their pulse bits come in stage %0d", STAGE_OUT,
+           STAGE_PULSE);
+  end
+
+  // Finish the write-back of the last pair before t_r
+  if (STAGE_WRITE >= LAST_TO_REQUEST) begin : g_late_write_back
+    $error("tbx_track: write-back in stage %0d reaches the request %0d cycles after the last pair",
+           STAGE_WRITE, LAST_TO_REQUEST);
   end
 
 `ifndef SYNTHESIS
@@ -627,14 +666,32 @@ module tbx_track
   localparam int unsigned REGION_WAIT_MAX = 3 * TONES / 2 + 32;
 
   logic        draining;
+  drain_pair_t drained_q     [1:STAGE_OUT];
   logic [15:0] since_first_q;
   logic [ 1:0] requests_q;
   logic [15:0] region_wait_q;
 
-  assign draining = drain.valid || (mark_q[1].valid || mark_q[2].valid || mark_q[3].valid
-      || mark_q[4].valid || mark_q[5].valid || mark_q[6].valid || mark_q[7].valid
-      || mark_q[8].valid || mark_q[9].valid || mark_q[10].valid || mark_q[11].valid
-      || mark_q[12].valid || mark_q[13].valid || mark_q[STAGE_WRITE].valid);
+  // Note any pair in the pipeline
+  always_comb begin
+    draining = drain.valid;
+    for (int stage = 1; stage <= STAGE_WRITE; stage++) begin
+      draining = draining || mark_q[stage].valid;
+    end
+  end
+
+  // Keep the drained pairs for the output check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 1; stage <= STAGE_OUT; stage++) begin
+        drained_q[stage] <= '0;
+      end
+    end else begin
+      drained_q[1] <= drain;
+      for (int stage = 2; stage <= STAGE_OUT; stage++) begin
+        drained_q[stage] <= drained_q[stage-1];
+      end
+    end
+  end
 
   // Count cycles and requests from each drain's first pair, and the wait of a region access
   always_ff @(posedge clk or negedge rst_n) begin
@@ -686,25 +743,29 @@ module tbx_track
 
   a_out_follows_drain :
   assert property (@(posedge clk) disable iff (checks_off)
-    drain.valid |-> ##STAGE_OUT out.valid && (out.first == $past(
-      drain.first, STAGE_OUT
-  )) && (out.last == $past(
-      drain.last, STAGE_OUT
-  )) && (out.low.acc == $past(
-      drain.low, STAGE_OUT
-  )) && (out.high.acc == $past(
-      drain.high, STAGE_OUT
-  )))
+    drained_q[STAGE_OUT].valid |-> out.valid && (out.first == drained_q[STAGE_OUT].first)
+        && (out.last == drained_q[STAGE_OUT].last) && (out.low.acc == drained_q[STAGE_OUT].low)
+        && (out.high.acc == drained_q[STAGE_OUT].high))
   else $error("tbx_track: pair changed or lost on its way out");
 
   a_no_extra_out :
-  assert property (@(posedge clk) disable iff (checks_off) !drain.valid |-> ##STAGE_OUT !out.valid)
+  assert property (@(posedge clk) disable iff (checks_off) !drained_q[STAGE_OUT].valid |-> !out.valid)
   else $error("tbx_track: pair appeared on the way out");
 
   a_out_contiguous :
   assert property (@(posedge clk) disable iff (checks_off)
     out.valid && !out.last |=> out.valid && !out.first)
   else $error("tbx_track: gap inside the pairs sent out");
+
+  a_pulse_bits_with_pair :
+  assert property (@(posedge clk) disable iff (checks_off)
+    pulse_bits.valid |-> mark_q[STAGE_PULSE].valid)
+  else $error("tbx_track: pulse bits without a pair in stage %0d", STAGE_PULSE);
+
+  a_out_pulse :
+  assert property (@(posedge clk) disable iff (checks_off)
+    out.valid |-> (out.low.pulse == $past(pulse_10[0])) && (out.high.pulse == $past(pulse_10[1])))
+  else $error("tbx_track: pulse bit changed on its way out");
 
   a_out_loop_off :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -760,17 +821,23 @@ module tbx_track
   else $error("tbx_track: region write lands inside a drain");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
+    a_pulse_unused :
+    assert property (@(posedge clk) disable iff (checks_off)
+      mark_q[STAGE_RUN].valid && pulse_q[lane]
+          |-> !outlier_11[lane] && !reacquire_11[lane] ##(STAGE_BOUND - STAGE_RUN) !taken_13[lane])
+    else $error("tbx_track: pulse record of lane %0d used by the loop", lane);
+
     a_decided_bound :
     assert property (@(posedge clk) disable iff (checks_off)
-      mark_q[STAGE_WRITE].valid |-> (decided_14[lane] != offset_t'(-1024))
-          && (applied_14[lane] != offset_t'(-1024)))
+      mark_q[STAGE_WRITE].valid |-> (decided_16[lane] != offset_t'(-1024))
+          && (applied_16[lane] != offset_t'(-1024)))
     else $error("tbx_track: offset -1024 for lane %0d", lane);
 
     // |a| stays within B, or within |p| when B was lowered
     logic [OFFSET_BITS:0] decided_size;
     logic [OFFSET_BITS:0] applied_size;
-    assign decided_size = (OFFSET_BITS + 1)'(decided_14[lane] < 0 ? -decided_14[lane] : decided_14[lane]);
-    assign applied_size = (OFFSET_BITS + 1)'(applied_14[lane] < 0 ? -applied_14[lane] : applied_14[lane]);
+    assign decided_size = (OFFSET_BITS + 1)'(decided_16[lane] < 0 ? -decided_16[lane] : decided_16[lane]);
+    assign applied_size = (OFFSET_BITS + 1)'(applied_16[lane] < 0 ? -applied_16[lane] : applied_16[lane]);
 
     a_decided_within_bound :
     assert property (@(posedge clk) disable iff (checks_off)
@@ -781,10 +848,10 @@ module tbx_track
 
     a_estimate_within_bound :
     assert property (@(posedge clk) disable iff (checks_off)
-      mark_q[STAGE_BOUND].valid && taken_11[lane]
-          |-> (estimate_11[lane] <= $signed(
+      mark_q[STAGE_BOUND].valid && taken_13[lane]
+          |-> (estimate_13[lane] <= $signed(
         {2'b00, window_q.cfg.bound, 8'b0}
-    )) && (estimate_11[lane] >= -$signed(
+    )) && (estimate_13[lane] >= -$signed(
         {2'b00, window_q.cfg.bound, 8'b0}
     )))
     else $error("tbx_track: estimate of lane %0d beyond 256 B", lane);

@@ -7,6 +7,7 @@ module tbx_track_tone
     input  track_cfg_t                            cfg,
     input  logic                                  measured,
     input  logic                                  decided,
+    input  logic                                  window_track,
     input  logic                                  retune_window,
     input  logic                                  window_clean,
     input  acc_result_t                           acc_1,
@@ -17,16 +18,18 @@ module tbx_track_tone
     input  logic signed [           ETA_BITS-1:0] eta_re_3,
     input  logic signed [           ETA_BITS-1:0] eta_im_3,
     input  logic                                  enable_3,
+    input  logic                                  pulse_10,
     output logic                                  retune_3,
-    output logic                                  outlier_9,
-    output logic                                  reacquire_9,
-    output logic                                  bound_hit_11,
-    output logic                                  taken_11,
-    output logic signed [TRACK_ESTIMATE_BITS-1:0] estimate_11,
-    output logic signed [  TRACK_OFFSET_BITS-1:0] applied_14,
-    output logic signed [  TRACK_OFFSET_BITS-1:0] decided_14,
-    output logic signed [TRACK_ESTIMATE_BITS-1:0] estimate_14,
-    output logic        [                    7:0] run_14
+    output logic signed [       MEASURE_BITS-1:0] target_8,
+    output logic                                  outlier_11,
+    output logic                                  reacquire_11,
+    output logic                                  bound_hit_13,
+    output logic                                  taken_13,
+    output logic signed [TRACK_ESTIMATE_BITS-1:0] estimate_13,
+    output logic signed [  TRACK_OFFSET_BITS-1:0] applied_16,
+    output logic signed [  TRACK_OFFSET_BITS-1:0] decided_16,
+    output logic signed [TRACK_ESTIMATE_BITS-1:0] estimate_16,
+    output logic        [                    7:0] run_16
 );
 
   localparam int unsigned OFFSET_BITS = TRACK_OFFSET_BITS;
@@ -80,52 +83,60 @@ module tbx_track_tone
   logic signed [   MIDDLE_BITS-1:0] middle_6;
   logic signed [  ROUNDED_BITS-1:0] wide_error_7;
   error_t                           error_7;
+  offset_t                          in_force_7;
   logic                             error_ok_8;
-  logic                             usable_8;
-  logic                             outlier_8;
+  diff_t                            diff_8;
 
   // Tone state carried along
-  offset_t                          applied_q         [ 4:13];
-  offset_t                          decided_q         [ 4:13];
-  estimate_t                        estimate_q        [ 4:10];
-  logic        [      RUN_BITS-1:0] run_q             [  4:8];
-  logic        [      RUN_BITS-1:0] run_new_9;
-  logic        [      RUN_BITS-1:0] run_new_q         [ 9:13];
-  estimate_t                        estimate_new_q    [12:13];
+  offset_t                          applied_q         [ 4:15];
+  offset_t                          decided_q         [ 4:15];
+  estimate_t                        estimate_q        [ 4:12];
+  logic        [      RUN_BITS-1:0] run_q             [ 4:10];
+  logic        [      RUN_BITS-1:0] run_new_11;
+  logic        [      RUN_BITS-1:0] run_new_q         [11:15];
+  estimate_t                        estimate_new_q    [14:15];
   diff_t                            base_q            [  4:7];
-  logic                             screen_q          [  4:8];
+  logic                             screen_q          [ 4:10];
+
+  // Measurement held for the pulse bit
+  logic        [      RUN_BITS-1:0] run_next_8;
+  logic        [      RUN_BITS-1:0] run_next_q        [ 9:10];
+  logic                             runs_reached_q    [ 9:10];
+  logic                             error_ok_q        [ 9:10];
+  logic signed [  MEASURE_BITS-1:0] target_q          [ 9:10];
+  diff_t                            diff_q            [ 9:10];
+  logic                             usable_10;
+  logic                             outlier_10;
+  logic                             reacquire_10;
 
   // Estimate update
-  logic signed [     SCALED_BITS:0] target_8;
-  diff_t                            diff_8;
-  logic        [      RUN_BITS-1:0] run_next;
   logic        [ ESTIMATE_BITS-1:0] bound;
-  logic signed [     SCALED_BITS:0] target_9;
-  logic signed [     STEP_BITS-1:0] step_9;
-  logic                             target_high_9;
-  logic                             target_low_9;
-  logic                             usable_9;
-  logic signed [     STEP_BITS-1:0] update_10;
-  estimate_t                        target_limited_10;
-  logic                             target_hit_10;
-  logic                             usable_10;
-  logic                             reacquire_10;
-  logic                             update_high_10;
-  logic                             update_low_10;
-  estimate_t                        update_limited_10;
+  logic signed [  MEASURE_BITS-1:0] target_11;
+  logic signed [     STEP_BITS-1:0] step_11;
+  logic                             target_high_11;
+  logic                             target_low_11;
+  logic                             usable_11;
+  logic signed [     STEP_BITS-1:0] update_12;
+  estimate_t                        target_limited_12;
+  logic                             target_hit_12;
+  logic                             usable_12;
+  logic                             reacquire_12;
+  logic                             update_high_12;
+  logic                             update_low_12;
+  estimate_t                        update_limited_12;
 
   // Decision
-  diff_t                            distance_12;
-  logic                             taken_12;
+  diff_t                            distance_14;
+  logic                             taken_14;
   logic        [     DIFF_BITS-1:0] threshold;
-  logic                             far_13;
-  logic signed [     JUMP_BITS-1:0] jump_13;
-  logic                             taken_13;
+  logic                             far_15;
+  logic signed [     JUMP_BITS-1:0] jump_15;
+  logic                             taken_15;
   logic signed [     MOVE_BITS-1:0] step_limit;
-  offset_t                          move_up_13;
-  offset_t                          move_down_13;
-  offset_t                          move_jump_13;
-  offset_t                          moved_13;
+  offset_t                          move_up_15;
+  offset_t                          move_down_15;
+  offset_t                          move_jump_15;
+  offset_t                          moved_15;
 
   // Clamp a 32-bit value to 16 bits
   function automatic error_t saturate(input logic signed [ACC_BITS-1:0] value);
@@ -190,26 +201,26 @@ module tbx_track_tone
     decided_q[4] <= decided_3;
     estimate_q[4] <= estimate_3;
     run_q[4] <= run_3;
-    for (int stage = 5; stage <= 13; stage++) begin
+    for (int stage = 5; stage <= 15; stage++) begin
       applied_q[stage] <= applied_q[stage-1];
       decided_q[stage] <= decided_q[stage-1];
     end
-    for (int stage = 5; stage <= 10; stage++) begin
+    for (int stage = 5; stage <= 12; stage++) begin
       estimate_q[stage] <= estimate_q[stage-1];
     end
-    for (int stage = 5; stage <= 8; stage++) begin
+    for (int stage = 5; stage <= 10; stage++) begin
       run_q[stage]    <= run_q[stage-1];
       screen_q[stage] <= screen_q[stage-1];
     end
     for (int stage = 5; stage <= 7; stage++) begin
       base_q[stage] <= base_q[stage-1];
     end
-    for (int stage = 10; stage <= 13; stage++) begin
+    for (int stage = 12; stage <= 15; stage++) begin
       run_new_q[stage] <= run_new_q[stage-1];
     end
-    estimate_new_q[12] <= estimate_11;
-    estimate_new_q[13] <= estimate_new_q[12];
-    run_new_q[9] <= run_new_9;
+    estimate_new_q[14] <= estimate_13;
+    estimate_new_q[15] <= estimate_new_q[14];
+    run_new_q[11] <= run_new_11;
   end
 
   // Stage 4: add the pieces of equal weight, the low ones with the rounding half
@@ -235,6 +246,11 @@ module tbx_track_tone
         + ROUNDED_BITS'(middle_6 >>> (TRACK_ERROR_SHIFT - BYTE_BITS));
   end
 
+  // Stage 6: take the offset in force, which is zero while the loop is off
+  always_ff @(posedge clk) begin
+    in_force_7 <= window_track ? applied_q[6] : '0;
+  end
+
   // Stage 7: saturate e, test it against the outlier limit and form 256 p + e and 256 p + e - f
   assign error_7 = saturate_error(wide_error_7);
 
@@ -244,129 +260,153 @@ module tbx_track_tone
     )) && (LIMIT_BITS'(error_7) >= -$signed(
         {2'b00, cfg.outlier_limit}
     ));
-    target_8 <= (SCALED_BITS + 1)'($signed(
-        {applied_q[7], BIN_SHIFT'(0)}
-    )) + (SCALED_BITS + 1)'(error_7);
+    target_8 <= MEASURE_BITS'($signed({in_force_7, BIN_SHIFT'(0)})) + MEASURE_BITS'(error_7);
     diff_8 <= base_q[7] + DIFF_BITS'(error_7);
   end
 
-  // Sort the record
-  assign usable_8 = screen_q[8] && error_ok_8;
-  assign outlier_8 = screen_q[8] && !error_ok_8;
+  // Stage 8: count the outlier run ahead of the pulse bit
+  assign run_next_8 = (run_q[8] == RUN_MAX) ? RUN_MAX : run_q[8] + 1'b1;
 
-  // Stage 8: shift 2 (256 p + e - f) by G, count the outlier run and bound 256 p + e
-  assign run_next = (run_q[8] == RUN_MAX) ? RUN_MAX : run_q[8] + 1'b1;
+  always_ff @(posedge clk) begin
+    run_next_q[9] <= run_next_8;
+    runs_reached_q[9] <= (cfg.outlier_runs != '0) && (run_next_8 >= cfg.outlier_runs);
+    error_ok_q[9] <= error_ok_8;
+    target_q[9] <= target_8;
+    diff_q[9] <= diff_8;
+  end
+
+  // Stage 9: wait for the pulse bit
+  always_ff @(posedge clk) begin
+    run_next_q[10] <= run_next_q[9];
+    runs_reached_q[10] <= runs_reached_q[9];
+    error_ok_q[10] <= error_ok_q[9];
+    target_q[10] <= target_q[9];
+    diff_q[10] <= diff_q[9];
+  end
+
+  // Sort the record, a pulse record being neither usable nor an outlier
+  assign usable_10 = screen_q[10] && error_ok_q[10] && !pulse_10;
+  assign outlier_10 = screen_q[10] && !error_ok_q[10] && !pulse_10;
+  assign reacquire_10 = outlier_10 && runs_reached_q[10];
+
+  // Stage 10: shift 2 (256 p + e - f) by G, end the outlier run and bound 256 p + e
   assign bound = ESTIMATE_BITS'({cfg.bound, BIN_SHIFT'(0)});
 
   always_ff @(posedge clk) begin
-    step_9 <= $signed({diff_8, 1'b0}) >>> cfg.gain;
-    outlier_9 <= outlier_8;
-    reacquire_9 <= outlier_8 && (cfg.outlier_runs != '0) && (run_next >= cfg.outlier_runs);
-    usable_9 <= usable_8;
-    target_9 <= target_8;
-    target_high_9 <= target_8 > (SCALED_BITS + 1)'($signed(bound));
-    target_low_9 <= target_8 < -(SCALED_BITS + 1)'($signed(bound));
+    step_11 <= $signed({diff_q[10], 1'b0}) >>> cfg.gain;
+    outlier_11 <= outlier_10;
+    reacquire_11 <= reacquire_10;
+    usable_11 <= usable_10;
+    target_11 <= target_q[10];
+    target_high_11 <= target_q[10] > MEASURE_BITS'($signed(bound));
+    target_low_11 <= target_q[10] < -MEASURE_BITS'($signed(bound));
   end
 
   always_comb begin
-    if (usable_8 || (outlier_8 && (cfg.outlier_runs != '0) && (run_next >= cfg.outlier_runs))) begin
-      run_new_9 = '0;
-    end else if (outlier_8) begin
-      run_new_9 = run_next;
+    if (usable_10 || reacquire_10) begin
+      run_new_11 = '0;
+    end else if (outlier_10) begin
+      run_new_11 = run_next_q[10];
     end else begin
-      run_new_9 = run_q[8];
+      run_new_11 = run_q[10];
     end
   end
 
-  // Stage 9: add rnd(256 p + e - f, G) to f, as (2 f + (2 d >>> G) + 1) >>> 1
+  // Stage 11: add rnd(256 p + e - f, G) to f, as (2 f + (2 d >>> G) + 1) >>> 1
   always_ff @(posedge clk) begin
-    update_10 <= STEP_BITS'((UPDATE_BITS'($signed(
-        {estimate_q[9], 1'b0}
-    )) + UPDATE_BITS'(step_9) + UPDATE_BITS'(1)) >>> 1);
-    target_hit_10 <= target_high_9 || target_low_9;
-    if (target_high_9) begin
-      target_limited_10 <= $signed(bound);
-    end else if (target_low_9) begin
-      target_limited_10 <= -$signed(bound);
+    update_12 <= STEP_BITS'((UPDATE_BITS'($signed(
+        {estimate_q[11], 1'b0}
+    )) + UPDATE_BITS'(step_11) + UPDATE_BITS'(1)) >>> 1);
+    target_hit_12 <= target_high_11 || target_low_11;
+    if (target_high_11) begin
+      target_limited_12 <= $signed(bound);
+    end else if (target_low_11) begin
+      target_limited_12 <= -$signed(bound);
     end else begin
-      target_limited_10 <= estimate_t'(target_9);
+      target_limited_12 <= estimate_t'(target_11);
     end
-    usable_10 <= usable_9;
-    reacquire_10 <= reacquire_9;
+    usable_12 <= usable_11;
+    reacquire_12 <= reacquire_11;
   end
 
-  // Stage 10: clamp the new estimate and pick it
-  assign update_high_10 = update_10 > STEP_BITS'($signed(bound));
-  assign update_low_10  = update_10 < -STEP_BITS'($signed(bound));
+  // Stage 12: clamp the new estimate and pick it
+  assign update_high_12 = update_12 > STEP_BITS'($signed(bound));
+  assign update_low_12  = update_12 < -STEP_BITS'($signed(bound));
 
   always_comb begin
-    if (update_high_10) begin
-      update_limited_10 = $signed(bound);
-    end else if (update_low_10) begin
-      update_limited_10 = -$signed(bound);
+    if (update_high_12) begin
+      update_limited_12 = $signed(bound);
+    end else if (update_low_12) begin
+      update_limited_12 = -$signed(bound);
     end else begin
-      update_limited_10 = estimate_t'(update_10);
+      update_limited_12 = estimate_t'(update_12);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (reacquire_10) begin
-      estimate_11  <= target_limited_10;
-      bound_hit_11 <= target_hit_10;
-    end else if (usable_10) begin
-      estimate_11  <= update_limited_10;
-      bound_hit_11 <= update_high_10 || update_low_10;
+    if (reacquire_12) begin
+      estimate_13  <= target_limited_12;
+      bound_hit_13 <= target_hit_12;
+    end else if (usable_12) begin
+      estimate_13  <= update_limited_12;
+      bound_hit_13 <= update_high_12 || update_low_12;
     end else begin
-      estimate_11  <= estimate_q[10];
-      bound_hit_11 <= 1'b0;
+      estimate_13  <= estimate_q[12];
+      bound_hit_13 <= 1'b0;
     end
-    taken_11 <= usable_10 || reacquire_10;
+    taken_13 <= usable_12 || reacquire_12;
   end
 
-  // Stage 11: measure the estimate from the applied bin
+  // Stage 13: measure the estimate from the applied bin
   always_ff @(posedge clk) begin
-    distance_12 <= DIFF_BITS'(estimate_11) - DIFF_BITS'($signed({applied_q[11], BIN_SHIFT'(0)}));
-    taken_12 <= taken_11;
+    distance_14 <= DIFF_BITS'(estimate_13) - DIFF_BITS'($signed({applied_q[13], BIN_SHIFT'(0)}));
+    taken_14 <= taken_13;
   end
 
-  // Stage 12: apply the hysteresis and find the estimate's bin relative to p
+  // Stage 14: apply the hysteresis and find the estimate's bin relative to p
   assign threshold = DIFF_BITS'(HALF_BIN) + DIFF_BITS'(cfg.hysteresis);
 
   always_ff @(posedge clk) begin
-    far_13   <= (distance_12 > $signed(threshold)) || (distance_12 < -$signed(threshold));
-    jump_13  <= JUMP_BITS'((distance_12 + $signed(DIFF_BITS'(HALF_BIN))) >>> BIN_SHIFT);
-    taken_13 <= taken_12;
+    far_15   <= (distance_14 > $signed(threshold)) || (distance_14 < -$signed(threshold));
+    jump_15  <= JUMP_BITS'((distance_14 + $signed(DIFF_BITS'(HALF_BIN))) >>> BIN_SHIFT);
+    taken_15 <= taken_14;
   end
 
-  // Stage 13: limit the move to M bins
+  // Stage 15: limit the move to M bins
   // The three sums are formed in 11 bits. The one that is picked always lies between p and the
   // estimate's bin, so it fits.
   assign step_limit   = $signed({{(MOVE_BITS - 8) {1'b0}}, cfg.step});
-  assign move_up_13   = applied_q[13] + offset_t'(step_limit);
-  assign move_down_13 = applied_q[13] - offset_t'(step_limit);
-  assign move_jump_13 = applied_q[13] + offset_t'(jump_13);
+  assign move_up_15   = applied_q[15] + offset_t'(step_limit);
+  assign move_down_15 = applied_q[15] - offset_t'(step_limit);
+  assign move_jump_15 = applied_q[15] + offset_t'(jump_15);
 
   always_comb begin
-    if (MOVE_BITS'(jump_13) > step_limit) begin
-      moved_13 = move_up_13;
-    end else if (MOVE_BITS'(jump_13) < -step_limit) begin
-      moved_13 = move_down_13;
+    if (MOVE_BITS'(jump_15) > step_limit) begin
+      moved_15 = move_up_15;
+    end else if (MOVE_BITS'(jump_15) < -step_limit) begin
+      moved_15 = move_down_15;
     end else begin
-      moved_13 = move_jump_13;
+      moved_15 = move_jump_15;
     end
   end
 
   always_ff @(posedge clk) begin
-    applied_14  <= applied_q[13];
-    estimate_14 <= estimate_new_q[13];
-    run_14      <= run_new_q[13];
+    applied_16  <= applied_q[15];
+    estimate_16 <= estimate_new_q[15];
+    run_16      <= run_new_q[15];
     if (!decided) begin
-      decided_14 <= decided_q[13];
-    end else if (taken_13 && far_13) begin
-      decided_14 <= moved_13;
+      decided_16 <= decided_q[15];
+    end else if (taken_15 && far_15) begin
+      decided_16 <= moved_15;
     end else begin
-      decided_14 <= applied_q[13];
+      decided_16 <= applied_q[15];
     end
+  end
+
+  // Keep 256 p + e within the measurement handed to capture
+  if (SCALED_BITS + 1 != MEASURE_BITS) begin : g_measure_width
+    $error("tbx_track_tone: 256 p + e takes %0d bits, the measurement %0d", SCALED_BITS + 1,
+           MEASURE_BITS);
   end
 
 endmodule

@@ -15,7 +15,7 @@ module tbx_demod_formal
     input logic       frame_take
 );
 
-  localparam cfg_t CFG = '{tones: TONES, taps: 8, delay_depth: 256, desc_depth: 4};
+  localparam cfg_t CFG = '{tones: TONES, taps: 8, delay_depth: 256, desc_depth: 4, event_max: 16};
   localparam int unsigned DEPTH = CFG.desc_depth;
   localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
   localparam int unsigned TONE_BITS = $clog2(TONES);
@@ -43,10 +43,12 @@ module tbx_demod_formal
   anly_out_t            anly;
   logic                 drain_soon;
   drain_pair_t          drain;
+  frame_hdr_t           drain_hdr;
   logic [2:0]           loop_marks    [TRACK_LATENCY];
   track_pair_t          track_in;
   track_discard_t       discard;
   logic                 frame_ready;
+  frame_hdr_t           frame_hdr;
   rec_t                 rec;
   logic                 drop_event;
   logic                 abort_event;
@@ -75,9 +77,11 @@ module tbx_demod_formal
       .flush          ('0),
       .drain_soon     (drain_soon),
       .drain          (drain),
+      .drain_hdr      (drain_hdr),
       .track_in       (track_in),
       .discard        (discard),
       .frame_ready    (frame_ready),
+      .frame_hdr      (frame_hdr),
       .frame_take     (frame_take),
       .rec            (rec),
       .drop_event     (drop_event),

@@ -14,6 +14,7 @@ module tbx_track_formal
     input logic           discard_go,
     input track_win_t     discard_win,
     input track_ctl_t     ctl,
+    input pulse_bits_t    pulse_bits,
     input logic [$clog2(TONES)-1:0] watch
 );
 
@@ -21,12 +22,15 @@ module tbx_track_formal
       tones: TONES,
       taps: CFG_SMALL.taps,
       delay_depth: CFG_SMALL.delay_depth,
-      desc_depth: CFG_SMALL.desc_depth
+      desc_depth: CFG_SMALL.desc_depth,
+      event_max: CFG_SMALL.event_max
   };
   localparam int unsigned TONE_BITS = $clog2(TONES);
   localparam int unsigned PAIRS = TONES / 2;
   localparam int unsigned PAIR_BITS = TONE_BITS - 1;
   localparam int unsigned LEAD = 4;
+  localparam int unsigned STAGE_WRITE = 16;
+  localparam int unsigned STAGE_PULSE = STAGE_MEASURE + PULSE_LEAD;
   // Quiet time after a drain's last pair, past t_r and the T reads of a tracking pass
   localparam int unsigned QUIET = TRACK_LEAD + 1 + TONES + 4;
   localparam int unsigned QUIET_BITS = $clog2(QUIET + 1);
@@ -38,6 +42,7 @@ module tbx_track_formal
   logic           drain_soon;
   track_discard_t discard;
   track_pair_t    out;
+  pulse_in_t      pulse_in;
   track_status_t  status;
   logic           started = 1'b0;
 
@@ -51,6 +56,8 @@ module tbx_track_formal
       .discard   (discard),
       .ctl       (ctl),
       .out       (out),
+      .pulse_in  (pulse_in),
+      .pulse_bits(pulse_bits),
       .status    (status)
   );
 
@@ -138,6 +145,11 @@ module tbx_track_formal
     end
   end
 
+  // Give pulse bits only with a pair in stage 10, as capture does
+  always_comb begin
+    if (rst_n) assume (!pulse_bits.valid || dut.mark_q[STAGE_PULSE].valid);
+  end
+
   // Keep the watched tone
   logic [TONE_BITS-1:0] watch_q;
 
@@ -211,16 +223,16 @@ module tbx_track_formal
   // Follow the watched tone's applied offset through the estimator
   logic [SLOT_BITS-1:0] read_slot;
   logic [SLOT_BITS-1:0] state_slot;
-  logic [14:4]          pipe_follows;
+  logic [STAGE_WRITE:4] pipe_follows;
 
   assign read_slot = dut.state_valid_2 ? dut.state_rdata[watch_pair[0]][watch[0]*WORD_BITS+:SLOT_BITS]
                                         : '0;
   assign state_slot = dut.state_3[watch[0]].slot;
 
-  for (genvar stage = 4; stage <= 14; stage++) begin : g_follow
+  for (genvar stage = 4; stage <= STAGE_WRITE; stage++) begin : g_follow
     offset_t piped;
-    if (stage == 14) begin : g_last
-      assign piped = watch[0] ? dut.applied_14[1] : dut.applied_14[0];
+    if (stage == STAGE_WRITE) begin : g_last
+      assign piped = watch[0] ? dut.applied_16[1] : dut.applied_16[0];
     end else begin : g_inner
       assign piped = watch[0] ? dut.g_lane[1].u_tone.applied_q[stage]
                               : dut.g_lane[0].u_tone.applied_q[stage];
@@ -234,12 +246,12 @@ module tbx_track_formal
 
   logic                  active;
   logic [SINCE_BITS-1:0] since;
-  logic [14:1]           marks_placed;
+  logic [STAGE_WRITE:1]  marks_placed;
 
   assign active = drain.valid || quiet != '0;
   assign since = drain.valid ? SINCE_BITS'(pair) : SINCE_BITS'(PAIRS + QUIET) - SINCE_BITS'(quiet);
 
-  for (genvar stage = 1; stage <= 14; stage++) begin : g_placed
+  for (genvar stage = 1; stage <= STAGE_WRITE; stage++) begin : g_placed
     logic due;
     assign due = active && since >= SINCE_BITS'(stage)
         && since - SINCE_BITS'(stage) < SINCE_BITS'(PAIRS);
@@ -250,11 +262,12 @@ module tbx_track_formal
   // Note any pair marker in the pipeline
   logic marks;
 
-  assign marks = dut.mark_q[1].valid || dut.mark_q[2].valid || dut.mark_q[3].valid
-      || dut.mark_q[4].valid || dut.mark_q[5].valid || dut.mark_q[6].valid
-      || dut.mark_q[7].valid || dut.mark_q[8].valid || dut.mark_q[9].valid
-      || dut.mark_q[10].valid || dut.mark_q[11].valid || dut.mark_q[12].valid
-      || dut.mark_q[13].valid || dut.mark_q[14].valid;
+  always_comb begin
+    marks = 1'b0;
+    for (int stage = 1; stage <= STAGE_WRITE; stage++) begin
+      marks = marks || dut.mark_q[stage].valid;
+    end
+  end
 
   // Helpers for the induction
   always_comb begin

@@ -19,6 +19,7 @@ ACC_MIN = -(1 << 31)
 FLAG_REACH_BEFORE = 40
 FLAG_REACH_AFTER = 36
 TRACK_LEAD = 24
+CAPTURE_SEED = 0xCA97
 
 # Counter load: sideband held off for D + 32 indices at the shortest reference delay, first
 # window start 64 indices after the load
@@ -40,9 +41,10 @@ COINCIDE = 2
 class Timeline:
     """Demodulator indices with their markers, data and descriptor pushes."""
 
-    def __init__(self, tones, rng):
+    def __init__(self, tones, rng, capture_rng):
         self.tones = tones
         self.rng = rng
+        self.capture_rng = capture_rng
         self.sideband = []
         self.ovr = []
         self.data = []
@@ -103,6 +105,7 @@ class Timeline:
             "sweep": self.rng.getrandbits(16) if self.rng.random() < 0.5 else 0,
             "first": int(first),
             "tag": random_tag(self.rng),
+            "capture": self.capture_rng.getrandbits(3),
             "phase": self.rng.getrandbits(1) if phase is None else phase,
         }
         assert index not in self.pushes
@@ -140,13 +143,13 @@ def large_payload(rng, tones):
     return chan, signs
 
 
-def build_scenario(tones, rng, saturation_len, short_len):
+def build_scenario(tones, rng, capture_rng, saturation_len, short_len):
     """Lay out windows, markers, flags and descriptor pushes.
 
     Each flag edge is placed where no other bit sets the same flag, so that
     an error of one index in any reach changes a frame.
     """
-    line = Timeline(tones, rng)
+    line = Timeline(tones, rng, capture_rng)
     n = 1024
     before = FLAG_REACH_BEFORE
     after = FLAG_REACH_AFTER
@@ -510,10 +513,10 @@ def write_stimulus(path, line, data):
             desc = line.pushes.get(index)
             assert desc is None or index not in line.short, f"descriptor pushed in the short index {index}"
             if desc is None:
-                push = "0 0 0 0 0 0 0 0"
+                push = "0 0 0 0 0 0 0 0 0"
             else:
                 push = (f"1 {desc['phase']:x} {desc['epoch']:x} {desc['n']:x} {desc['timestamp']:x} "
-                        f"{desc['sweep']:x} {desc['first']:x} {desc['tag']:x}")
+                        f"{desc['sweep']:x} {desc['first']:x} {desc['tag']:x} {desc['capture']:x}")
             out.write(f"{count} {line.sideband[index]:x} {line.ovr[index]:x} {line.control(index):x} {push} "
                       f"{word:x} {signs:x}\n")
             runs += 1
@@ -529,7 +532,7 @@ def write_windows(path, windows, policies, tones):
             out.write(f"{window['seq']:x} {desc['epoch']:x} {desc['timestamp']:x} {desc['n']:x} "
                       f"{window['flags']:x} {desc['sweep']:x} {desc['first']:x} "
                       f"{tag_track(desc['tag']):x} {int(kind != SKIP):x} {window['e']:x} "
-                      f"{desc['tag']:x} {window['after_land']:x}\n")
+                      f"{desc['tag']:x} {window['after_land']:x} {desc['capture']:x}\n")
             for t in range(tones):
                 i = int(window["i"][t]) & 0xFFFFFFFF
                 q = int(window["q"][t]) & 0xFFFFFFFF
@@ -553,7 +556,9 @@ def main():
     short_len = args.short_len
     if short_len is None:
         short_len = 200 if args.tones < 1024 else 0
-    line = build_scenario(args.tones, rng, args.saturation_len, short_len)
+    # Capture tags draw from their own generator, so the rest of the stimulus stays as it was
+    capture_rng = random.Random(args.seed ^ CAPTURE_SEED)
+    line = build_scenario(args.tones, rng, capture_rng, args.saturation_len, short_len)
     data = payloads(line, rng)
     print(f"gen_vectors: {line.length} demodulator indices, {len(line.pushes)} descriptors, "
           f"counter loads at {line.loads}")

@@ -1,7 +1,7 @@
 // Demodulator unit testbench
 
 module tb_demod #(
-    parameter int unsigned TRACK_LATENCY = 12
+    parameter int unsigned TRACK_LATENCY = tbx_pkg::LAT_TRACK
 );
   import tbx_pkg::*;
 
@@ -44,9 +44,11 @@ module tb_demod #(
   logic                      discard_next;
   logic                      drain_soon;
   drain_pair_t               drain;
+  frame_hdr_t                drain_hdr;
   track_pair_t               track_in;
   track_discard_t            discard;
   logic                      frame_ready;
+  frame_hdr_t                frame_hdr;
   logic                      frame_take;
   rec_t                      rec;
   logic                      drop_event;
@@ -105,6 +107,10 @@ module tb_demod #(
   int                        discards_seen;
   bit                        ready_before;
   longint                    posedges;
+  int                        hdr_window;
+  int                        wait_window;
+  int                        drain_hdr_checks;
+  int                        frame_hdr_checks;
 
   // Pass-through in place of the loop
   track_pair_t               loop_pipe       [TRACK_LATENCY];
@@ -127,9 +133,11 @@ module tb_demod #(
       .flush          (flush),
       .drain_soon     (drain_soon),
       .drain          (drain),
+      .drain_hdr      (drain_hdr),
       .track_in       (track_in),
       .discard        (discard),
       .frame_ready    (frame_ready),
+      .frame_hdr      (frame_hdr),
       .frame_take     (frame_take),
       .rec            (rec),
       .drop_event     (drop_event),
@@ -172,6 +180,7 @@ module tb_demod #(
     logic [31:0] finish;
     logic [6:0] tag;
     logic after_land;
+    logic [2:0] capture;
     logic [31:0] index;
     logic [7:0] position;
     logic [7:0] prior;
@@ -212,9 +221,9 @@ module tb_demod #(
     begin
       int frames = 0;
       for (int w = 0; w < exp_windows; w++) begin
-        items = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h", seq, epoch, timestamp, n,
-                        win_flags, sweep, first, format, kept, finish, tag, after_land);
-        if (items != 12) $fatal(1, "tb_demod: bad header of expected window %0d", w);
+        items = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h", seq, epoch, timestamp, n,
+                        win_flags, sweep, first, format, kept, finish, tag, after_land, capture);
+        if (items != 13) $fatal(1, "tb_demod: bad header of expected window %0d", w);
         exp_hdr[w] = '{
             seq: seq,
             epoch: epoch,
@@ -223,7 +232,8 @@ module tb_demod #(
             win_flags: win_flags,
             sweep: sweep,
             first: first,
-            format: format
+            format: format,
+            capture: capture_tag_t'(capture)
         };
         exp_kept[w]       = kept;
         exp_finish[w]     = longint'(finish);
@@ -310,6 +320,7 @@ module tb_demod #(
     logic [SWEEP_BITS-1:0] sweep;
     logic first;
     logic [6:0] tag;
+    logic [2:0] capture;
     desc_t desc;
     logic [CHANNELS*32-1:0] chan;
     logic [2*TONES-1:0] signs;
@@ -340,7 +351,7 @@ module tb_demod #(
     forever begin
       items = $fscanf(
           fd,
-          "%d %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           count,
           sideband,
           ovr,
@@ -353,17 +364,19 @@ module tb_demod #(
           sweep,
           first,
           tag,
+          capture,
           chan,
           signs
       );
-      if (items != 14) break;
+      if (items != 15) break;
       desc = '{
           epoch: epoch,
           n: n,
           timestamp: timestamp,
           sweep: sweep,
           first: first,
-          tag: track_tag_t'(tag)
+          tag: track_tag_t'(tag),
+          capture: capture_tag_t'(capture)
       };
       for (int k = 0; k < count; k++) begin
         if (index % longint'(PROGRESS_INDICES) == 0) begin
@@ -440,6 +453,11 @@ module tb_demod #(
     return ((w * 7 + t * 3) % 5) == 0;
   endfunction
 
+  // Pulse bit that capture puts on tone t, whatever the loop's state
+  function automatic logic loop_pulse(int w, int t);
+    return ((w * 5 + t * 11) % 7) < 2;
+  endfunction
+
   // Check every record
   initial begin
     int w;
@@ -477,11 +495,11 @@ module tb_demod #(
           flags  = flags | (8'(loop_retune(w, tone_seen)) << FLAG_RETUNE);
         end
         if (rec.i !== exp_i[base] || rec.q !== exp_q[base] || rec.flags !== flags
-            || rec.offset !== offset) begin
+            || rec.offset !== offset || rec.pulse !== loop_pulse(w, tone_seen)) begin
           $fatal(1,
-                 "tb_demod: frame %0d (seq %0d) tone %0d: i %h q %h flags %h offset %h, expected %h %h %h %h",
-                 frames_done, rec.hdr.seq, tone_seen, rec.i, rec.q, rec.flags, rec.offset,
-                 exp_i[base], exp_q[base], flags, offset);
+                 "tb_demod: frame %0d (seq %0d) tone %0d: i %h q %h flags %h offset %h pulse %b, expected %h %h %h %h %b",
+                 frames_done, rec.hdr.seq, tone_seen, rec.i, rec.q, rec.flags, rec.offset, rec.pulse,
+                 exp_i[base], exp_q[base], flags, offset, loop_pulse(w, tone_seen));
         end
         if (rec.last) begin
           $display("tb_demod: frame seq %0d checked (flags %03b, format %0d)", rec.hdr.seq,
@@ -511,11 +529,13 @@ module tb_demod #(
           first: drain.first,
           last: drain.last,
           high: '{
+              pulse: loop_pulse(loop_window, 2 * loop_pair + 1),
               retune: drain.win.tag.track && loop_retune(loop_window, 2 * loop_pair + 1),
               offset: drain.win.tag.track ? loop_offset(loop_window, 2 * loop_pair + 1) : '0,
               acc: drain.high
           },
           low: '{
+              pulse: loop_pulse(loop_window, 2 * loop_pair),
               retune: drain.win.tag.track && loop_retune(loop_window, 2 * loop_pair),
               offset: drain.win.tag.track ? loop_offset(loop_window, 2 * loop_pair) : '0,
               acc: drain.low
@@ -563,6 +583,10 @@ module tb_demod #(
     ready_due     = -1;
     last_discard  = -1;
     ready_before  = 1'b0;
+    hdr_window    = -1;
+    wait_window   = -1;
+    drain_hdr_checks = 0;
+    frame_hdr_checks = 0;
     forever begin
       @(posedge clk);
       now = posedges;
@@ -598,6 +622,7 @@ module tb_demod #(
           end
           drain_first[w] = now;
           ready_due      = now + longint'(READY_CYCLE) + 1;
+          hdr_window     = w;
         end else if (drain.first) begin
           $fatal(1, "tb_demod: window %0d pair %0d marked first", w, drain_pair);
         end
@@ -630,6 +655,29 @@ module tb_demod #(
         end
       end else if (drain_pair != 0) begin
         $fatal(1, "tb_demod: gap after pair %0d of window %0d", drain_pair, drains_done);
+      end
+
+      // The drained window's header, from its first pair until the next window finishes
+      if (hdr_window >= 0 && !(hdr_window + 1 < exp_windows
+          && exp_finish[hdr_window+1] < longint'(index_first.size())
+          && now > index_first[exp_finish[hdr_window+1]])) begin
+        if (drain_hdr !== exp_hdr[hdr_window]) begin
+          $fatal(1, "tb_demod: window %0d drain header %p in cycle %0d, expected %p", hdr_window,
+                 drain_hdr, now, exp_hdr[hdr_window]);
+        end
+        drain_hdr_checks++;
+      end
+
+      // The waiting frame's header, which is that of the window drained last
+      if (now == ready_due) begin
+        wait_window = hdr_window;
+      end
+      if (frame_ready) begin
+        if (wait_window < 0 || frame_hdr !== exp_hdr[wait_window]) begin
+          $fatal(1, "tb_demod: frame header %p in cycle %0d, expected that of window %0d", frame_hdr,
+                 now, wait_window);
+        end
+        frame_hdr_checks++;
       end
 
       // The frame is offered exactly in the cycle after its drain's last cycle
@@ -718,6 +766,8 @@ module tb_demod #(
              frames_done, drops_seen, aborts_seen, saturated_seen, cycle);
     $display("tb_demod: %0d windows drained, %0d discards handed over, pairs returned after %0d cycles",
              drains_done, discards_seen, TRACK_LATENCY);
+    $display("tb_demod: drain header checked in %0d cycles, frame header in %0d", drain_hdr_checks,
+             frame_hdr_checks);
     $display("PASS tb_demod");
     $finish;
   end

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Quality monitor unit vectors
 import argparse
+import inspect
 import os
 import sys
 
@@ -11,6 +12,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from tbx_model.monitor import QualityMonitor, Settings  # noqa: E402
 
 TONES = 64
+PULSE_SEED = 0x9015E
+PULSE_RATE = 0.03
+PULSE_LENGTH = (1, 5)
 INT32_MIN = -(1 << 31)
 INT32_MAX = (1 << 31) - 1
 
@@ -26,6 +30,9 @@ TARGET_AMPLITUDE = (3.0, 40.0)
 TARGET_SPACING = (100, 200)
 TARGET_SEED = 2027
 TARGET_SETTINGS = Settings(enable=True, substitute=True, k=TARGET_K, mean_shift=4, var_shift=4, warmup=64, restart=8)
+
+# Whether the monitor model takes the pulse records of capture itself
+MODEL_PULSE = "pulse" in inspect.signature(QualityMonitor.frame).parameters
 
 
 class Stream:
@@ -47,7 +54,8 @@ class Stream:
             # Idle cycles carry random payload with valid low
             garbage = self.rng.integers(0, 1 << 32, 4)
             record = (0, 0, 0, int(garbage[0]), int(garbage[1]), int(garbage[2]), 1024, 0, 0, 0,
-                      int(garbage[3]), int(garbage[0] ^ garbage[3]), 0, int(garbage[1]) & 1, int(garbage[2]) & 0xFFFF)
+                      int(garbage[3]), int(garbage[0] ^ garbage[3]), 0, int(garbage[1]) & 1, int(garbage[2]) & 0xFFFF,
+                      int(garbage[3]) & 1, int(garbage[1] >> 8) & 7)
         fields = (rst_n, enable, substitute, k, mean_shift, var_shift, warmup, restart) + tuple(record)
         self.lines.append(fields)
 
@@ -61,26 +69,28 @@ class Stream:
         self.segment += 1
 
     def frame(self, epoch, values_i, values_q, win_flags, saturated, settings, first_of_epoch=False,
-              later_settings=None, cut_at=None, retune=None, record_format=0, offsets=None):
+              later_settings=None, cut_at=None, retune=None, record_format=0, offsets=None, pulse=None, capture=0):
         """Send one frame. The settings of the first record's cycle apply, later_settings are driven on
         the other records, and cut_at ends the frame early for a reset."""
         start = len(self.lines)
         count = TONES if cut_at is None else cut_at
         retune = np.zeros(TONES, dtype=np.int64) if retune is None else np.asarray(retune, dtype=np.int64)
         offsets = np.zeros(TONES, dtype=np.int64) if offsets is None else np.asarray(offsets, dtype=np.int64)
+        pulse = np.zeros(TONES, dtype=np.int64) if pulse is None else np.asarray(pulse, dtype=np.int64)
         for tone in range(count):
             in_flags = (int(saturated[tone]) << 3) | (win_flags & 7 if self.rng.random() < 0.5 else 0)
             in_flags |= int(retune[tone]) << 7
             record = (1, int(tone == 0), int(tone == TONES - 1), self.sequence, self.timestamp, epoch, 1024 + 2 * epoch,
                       win_flags, self.sequence & 0xFFFF, int(first_of_epoch),
                       int(values_i[tone]) & 0xFFFFFFFF, int(values_q[tone]) & 0xFFFFFFFF, in_flags, record_format,
-                      int(offsets[tone]) & 0xFFFF)
+                      int(offsets[tone]) & 0xFFFF, int(pulse[tone]), capture)
             self.line(1, settings if tone == 0 or later_settings is None else later_settings, record)
         self.frames.append({"segment": self.segment, "line": start, "count": count, "settings": settings,
                             "epoch": epoch, "i": np.asarray(values_i, dtype=np.int64),
                             "q": np.asarray(values_q, dtype=np.int64), "win_flags": win_flags,
                             "saturated": np.asarray(saturated, dtype=np.int64), "first": first_of_epoch,
-                            "retune": retune, "format": record_format, "offsets": offsets,
+                            "retune": retune, "format": record_format, "offsets": offsets, "pulse": pulse,
+                            "capture": capture,
                             "sequence": self.sequence, "timestamp": self.timestamp})
         self.sequence += 1
         self.timestamp += 8 * 1024
@@ -100,7 +110,14 @@ def expected_records(stream):
         monitor = monitors.setdefault(frame["segment"], QualityMonitor(TONES))
         merged = (frame["win_flags"] & 7) | (frame["saturated"] << 3) | (frame["retune"] << 7)
         before = monitor.reseeds
-        out_i, out_q, out_flags, _ = monitor.frame(frame["epoch"], frame["i"], frame["q"], merged, frame["settings"])
+        if MODEL_PULSE:
+            out_i, out_q, out_flags, _ = monitor.frame(frame["epoch"], frame["i"], frame["q"], merged,
+                                                       frame["settings"], pulse=frame["pulse"])
+        else:
+            # Take a pulse record through the model as a retuned one and keep the record's own bit 7
+            out_i, out_q, out_flags, _ = monitor.frame(frame["epoch"], frame["i"], frame["q"],
+                                                       merged | (frame["pulse"] << 7), frame["settings"])
+            out_flags = [(int(value) & 0x7F) | (int(bit) << 7) for value, bit in zip(out_flags, frame["retune"])]
         stream.reseeds += monitor.reseeds - before
         for tone in range(frame["count"]):
             glitch = 1 if out_flags[tone] & 0x10 else 0
@@ -108,7 +125,7 @@ def expected_records(stream):
                          frame["timestamp"], frame["epoch"], 1024 + 2 * frame["epoch"], frame["win_flags"],
                          frame["sequence"] & 0xFFFF, int(frame["first"]), out_i[tone] & 0xFFFFFFFF,
                          out_q[tone] & 0xFFFFFFFF, out_flags[tone], glitch, frame["format"],
-                         int(frame["offsets"][tone]) & 0xFFFF))
+                         int(frame["offsets"][tone]) & 0xFFFF, int(frame["pulse"][tone]), frame["capture"]))
     return rows
 
 
@@ -154,6 +171,9 @@ def unit_stream(seed):
     rng = np.random.default_rng(seed)
     stream = Stream(rng)
     tones = Tones(rng)
+    # Pulses draw from their own generator, so the rest of the stimulus stays as it was
+    pulse_rng = np.random.default_rng(seed + PULSE_SEED)
+    pulse_left = np.zeros(TONES, dtype=np.int64)
     base = Settings(enable=True, substitute=True, k=5, mean_shift=3, var_shift=3, warmup=4, restart=3)
     plan = {0: base, 30: Settings(enable=True, substitute=False, k=3, mean_shift=0, var_shift=15, warmup=1, restart=0),
             45: Settings(enable=False), 48: base,
@@ -194,16 +214,26 @@ def unit_stream(seed):
         retuning = starting.astype(np.int64) * record_format
         values_i, values_q = tones.values(spike_rate)
 
+        # Put pulses of a few frames on some tones, each shifting the record far from the tone's mean
+        starting = (pulse_rng.random(TONES) < PULSE_RATE) & (pulse_left == 0)
+        pulse_left[starting] = pulse_rng.integers(*PULSE_LENGTH, int(starting.sum()), endpoint=True)
+        pulse = (pulse_left > 0).astype(np.int64)
+        pulse_left = np.maximum(pulse_left - 1, 0)
+        shift = pulse_rng.uniform(20, 200, TONES) * np.maximum(tones.sigma, 1 << 10)
+        values_i = np.clip(values_i + np.round(pulse * shift), INT32_MIN, INT32_MAX).astype(np.int64)
+        capture = int(pulse_rng.integers(0, 8))
+
         # Present other settings after the first record of some frames
         later = Settings(enable=not settings.enable, substitute=not settings.substitute, k=9, mean_shift=1,
                          var_shift=1, warmup=9, restart=1) if number % 5 == 2 else None
         if number == 120:
             stream.frame(epoch, values_i, values_q, win_flags, saturated, settings, first_of_epoch, later, cut_at=30,
-                         retune=retune, record_format=record_format, offsets=offsets * record_format)
+                         retune=retune, record_format=record_format, offsets=offsets * record_format, pulse=pulse,
+                         capture=capture)
             stream.reset(3, settings)
             continue
         stream.frame(epoch, values_i, values_q, win_flags, saturated, settings, first_of_epoch, later, retune=retune,
-                     record_format=record_format, offsets=offsets * record_format)
+                     record_format=record_format, offsets=offsets * record_format, pulse=pulse, capture=capture)
         gap = int(rng.choice([0, 1, 2, 3, 5, 7, 8, 9, 10, 16]))
         stream.idle(gap, settings)
     stream.idle(20, settings)
@@ -284,11 +314,13 @@ def main():
         rows = write_files(stream, arguments.out)
         flagged = sum(row[13] for row in rows)
         retuned = sum(int(frame["retune"][:frame["count"]].sum()) for frame in stream.frames)
+        pulsed = sum(int(frame["pulse"][:frame["count"]].sum()) for frame in stream.frames if frame["settings"].enable)
         print(f"gen_vectors: {len(stream.lines)} cycles, {len(stream.frames)} frames, {len(rows)} expected records, "
-              f"{flagged} glitch events, {retuned} retune records, {stream.reseeds} re-seeds, {stream.segment} resets",
-              flush=True)
-        if not retuned or not stream.reseeds:
-            raise SystemExit("gen_vectors: the stimulus has no retune record or no re-seed")
+              f"{flagged} glitch events, {retuned} retune records, {pulsed} pulse records with the monitor on, "
+              f"{stream.reseeds} re-seeds, {stream.segment} resets, pulse flag "
+              f"{'in the model' if MODEL_PULSE else 'taken as bit 7 in the model'}", flush=True)
+        if not retuned or not pulsed or not stream.reseeds:
+            raise SystemExit("gen_vectors: the stimulus has no retune record, no pulse record or no re-seed")
 
 
 if __name__ == "__main__":

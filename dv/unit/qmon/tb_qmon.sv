@@ -99,8 +99,8 @@ module tb_qmon;
   endfunction
 
   // Load the stimulus and the expected records
-  // A line may end with two more fields, the header's record format and the record's offset,
-  // which are zero when left out.
+  // A line may end with two more fields, the header's record format and the record's offset, and
+  // then two more, the record's pulse bit and the header's capture tag. Fields left out are zero.
   task automatic load_vectors();
     int fd;
     int line_number;
@@ -115,9 +115,9 @@ module tb_qmon;
       split_fields(text, field);
       if (field.size() == 0) continue;
       line_number++;
-      if (field.size() != 21 && field.size() != 23)
+      if (field.size() != 21 && field.size() != 23 && field.size() != 25)
         $fatal(1, "tb_qmon: stimulus.txt line %0d has %0d fields", line_number, field.size());
-      while (field.size() < 23) field.push_back('0);
+      while (field.size() < 25) field.push_back('0);
       entry.rst_n = field[0][0];
       entry.cfg.enable = field[1][0];
       entry.cfg.substitute = field[2][0];
@@ -141,6 +141,8 @@ module tb_qmon;
       entry.rec.q = field[19][31:0];
       entry.rec.flags = field[20][7:0];
       entry.rec.offset = field[22][RECORD_OFFSET_BITS-1:0];
+      entry.rec.pulse = field[23][0];
+      entry.rec.hdr.capture = capture_tag_t'(field[24][$bits(capture_tag_t)-1:0]);
       stimulus.push_back(entry);
     end
     $fclose(fd);
@@ -153,9 +155,9 @@ module tb_qmon;
       split_fields(text, field);
       if (field.size() == 0) continue;
       line_number++;
-      if (field.size() != 14 && field.size() != 16)
+      if (field.size() != 14 && field.size() != 16 && field.size() != 18)
         $fatal(1, "tb_qmon: expected.txt line %0d has %0d fields", line_number, field.size());
-      while (field.size() < 16) field.push_back('0);
+      while (field.size() < 18) field.push_back('0);
       entry.segment = int'(field[0]);
       entry.rec.valid = 1'b1;
       entry.rec.first = field[1][0];
@@ -172,6 +174,8 @@ module tb_qmon;
       entry.rec.q = field[11][31:0];
       entry.rec.flags = field[12][7:0];
       entry.rec.offset = field[15][RECORD_OFFSET_BITS-1:0];
+      entry.rec.pulse = field[16][0];
+      entry.rec.hdr.capture = capture_tag_t'(field[17][$bits(capture_tag_t)-1:0]);
       entry.events = int'(field[13]);
       while (segment_first.size() <= entry.segment) begin
         segment_first.push_back(expected.size());
@@ -197,9 +201,10 @@ module tb_qmon;
 
   // Describe a record
   function automatic string describe(rec_t rec);
-    return $sformatf("seq %0d epoch %0d first %b last %b i %0d q %0d flags 0x%02h offset %0d format %0d",
-                     rec.hdr.seq, rec.hdr.epoch, rec.first, rec.last, $signed(rec.i), $signed(rec.q),
-                     rec.flags, $signed(rec.offset), rec.hdr.format);
+    return $sformatf(
+        "seq %0d epoch %0d first %b last %b i %0d q %0d flags 0x%02h offset %0d pulse %b format %0d capture %0d",
+        rec.hdr.seq, rec.hdr.epoch, rec.first, rec.last, $signed(rec.i), $signed(rec.q), rec.flags,
+        $signed(rec.offset), rec.pulse, rec.hdr.format, rec.hdr.capture);
   endfunction
 
   // Close a segment at a reset or at the end

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 # Tracking loop unit vectors
 import argparse
+import copy
+import inspect
 import os
 import sys
 
@@ -13,6 +15,8 @@ from tbx_model.track import MODE_HOLD, MODE_OFF, MODE_RUN, Settings, Tag, Tracki
 
 BUILDS = {64: (140, 6401), 1024: (64, 1025)}
 DIRECTED_WINDOWS = 36
+PULSE_WINDOWS = 24
+PULSE_SEED = 0x5EED
 RAIL_TONES = {1: 32767, 2: -32768}
 TRACK_LEAD = 24
 PRE_CYCLES = 16
@@ -23,6 +27,11 @@ INT32_MIN = -(1 << 31)
 INT32_MAX = (1 << 31) - 1
 UNIT_ETA = 16384
 ETA_KINDS = ("unit_q", "unit_i", "negative_q", "half_q", "random")
+
+
+# Name of the loop model's per-record pulse flag, if it takes one
+PULSE_ARGUMENT = next((name for name in ("pulse", "pulses")
+                       if name in inspect.signature(TrackingLoop.drain).parameters), None)
 
 
 def hex32(value):
@@ -60,16 +69,19 @@ class Bench:
         self.request_rel = self.pairs + TRACK_LEAD
         self.windows = windows
         self.rng = np.random.default_rng(seed)
+        self.pulse_rng = np.random.default_rng(seed + PULSE_SEED)
         self.loop = TrackingLoop(tones)
         self.lines = []
         self.stats = dict.fromkeys(("windows", "discards", "requests", "landings", "clears", "cancels", "outliers",
                                     "reacquires", "bound_hits", "retunes", "reads", "writes", "pass_reads",
                                     "measured", "undecided", "held", "loop_off", "hold_mode", "resets",
-                                    "deferred_discards", "status_checks"), 0)
+                                    "deferred_discards", "status_checks", "pulses", "pulse_outliers",
+                                    "pulse_reacquires", "pulse_moves"), 0)
         self.kinds = [str(kind) for kind in self.rng.choice(ETA_KINDS, tones, p=(0.35, 0.15, 0.15, 0.15, 0.2))]
         for tone in RAIL_TONES:
             self.kinds[tone] = "unit_q"
         self.directed_from = windows
+        self.pulse_from = windows + DIRECTED_WINDOWS
         self.largest_offset = 0
         self.resonance = self.rng.normal(0, 400, tones)
         self.settings = Settings(scale=4, gain=1, bound=16, outlier_limit=1500, outlier_runs=3, step=2,
@@ -231,7 +243,8 @@ class Bench:
             flags |= int(rng.integers(1, 8))
         saturated = rng.random(tones) < 0.02
         settings = self.random_settings() if rng.random() < 0.3 else self.settings
-        directed = number >= self.directed_from and not plain
+        directed = self.directed_from <= number < self.pulse_from and not plain
+        pulsed = number >= self.pulse_from and not plain
         if number >= self.windows // 5 and not self.stats["reacquires"]:
             settings = Settings(settings.scale, settings.gain, settings.bound, settings.outlier_limit, 1,
                                 settings.step, settings.hysteresis)
@@ -246,6 +259,9 @@ class Bench:
             flags = window.flags
             for tone in RAIL_TONES:
                 saturated[tone] = False
+        if pulsed:
+            settings = Settings(settings.scale, settings.gain, settings.bound, settings.outlier_limit,
+                                int(rng.choice([1, 2])), settings.step, settings.hysteresis)
         errors = self.errors_for(tag, settings)
         values_i, values_q = self.record_values(errors, settings.scale)
         if directed:
@@ -296,8 +312,13 @@ class Bench:
         if cancelled_before:
             loop.cancel()
 
-        result = loop.drain(values_i, values_q, saturated, flags, tag, after_land, mode, settings, hold_drain,
-                            hold_request)
+        # Mark pulse records, which the loop neither uses nor counts
+        arguments = (flags, tag, after_land, mode, settings, hold_drain, hold_request)
+        pulse = self.pulse_records(values_i, values_q, saturated, arguments, pulsed)
+        result = self.drain_model(values_i, values_q, saturated, pulse, arguments)
+
+        # Measure every record as capture sees it, 256 p + e with p the offset in force
+        measures = self.measures(values_i, values_q, result.offsets, settings.scale)
 
         # A cancel at t_r acts after the request, and one during the pass abandons it
         if cancel_rel == self.request_rel and result.request and rng.random() < 0.5:
@@ -350,8 +371,45 @@ class Bench:
                 "settings": settings, "junk": (junk_mode, junk),
                 "holds": (hold_drain, hold_mid, hold_request, self.hold),
                 "cancel": NO_CANCEL if cancel_rel is None else cancel_rel, "deferred": deferred, "result": result,
-                "values": (values_i, values_q), "saturated": saturated, "accesses": accesses,
+                "values": (values_i, values_q), "saturated": saturated, "pulse": pulse, "measures": measures,
+                "accesses": accesses,
                 "decided": [loop.pass_offset(tone) for tone in range(tones)]}
+
+    def measures(self, values_i, values_q, offsets, scale):
+        return [track.measurement(int(values_i[tone]), int(values_q[tone]), self.loop.parameters[tone], scale,
+                                  offsets[tone]) for tone in range(self.tones)]
+
+    def drain_model(self, values_i, values_q, saturated, pulse, arguments, loop=None):
+        """Drain one window through the model. Without a pulse flag of its own the model takes a pulse
+        record as a saturated one, which is neither usable nor an outlier either."""
+        loop = self.loop if loop is None else loop
+        if PULSE_ARGUMENT is not None:
+            return loop.drain(values_i, values_q, saturated, *arguments, **{PULSE_ARGUMENT: list(pulse)})
+        return loop.drain(values_i, values_q, saturated | pulse, *arguments)
+
+    def pulse_records(self, values_i, values_q, saturated, arguments, pulsed):
+        """Pulse bits of a window. The pulse windows put them on records that would otherwise be
+        outliers, re-acquisitions or moves. Other windows carry a few only when the model takes them."""
+        rng = self.pulse_rng
+        tones = self.tones
+        if not pulsed:
+            if PULSE_ARGUMENT is None:
+                return np.zeros(tones, dtype=bool)
+            return rng.random(tones) < 0.03
+
+        # Find the records that matter from a run without pulses
+        probe = copy.deepcopy(self.loop)
+        outcome = self.drain_model(values_i, values_q, saturated, np.zeros(tones, dtype=bool), arguments, probe)
+        moves = [probe.pass_offset(tone) != probe.state_of(tone)[0] for tone in range(tones)]
+        pulse = rng.random(tones) < 0.03
+        for tone in range(tones):
+            if (outcome.outliers[tone] or outcome.reacquires[tone] or moves[tone]) and rng.random() < 0.6:
+                pulse[tone] = True
+        stats = self.stats
+        stats["pulse_outliers"] += int(sum(bool(pulse[tone] and outcome.outliers[tone]) for tone in range(tones)))
+        stats["pulse_reacquires"] += int(sum(bool(pulse[tone] and outcome.reacquires[tone]) for tone in range(tones)))
+        stats["pulse_moves"] += int(sum(bool(pulse[tone] and moves[tone]) for tone in range(tones)))
+        return pulse
 
     def discard_tag(self, harmless):
         rng = self.rng
@@ -395,7 +453,9 @@ class Bench:
         values_i, values_q = entry["values"]
         for tone in range(tones):
             self.emit(f"{values_i[tone]} {values_q[tone]} {int(entry['saturated'][tone])} {result.offsets[tone]} "
-                      f"{int(result.retune[tone])} {entry['decided'][tone]}")
+                      f"{int(result.retune[tone])} {entry['decided'][tone]} {int(entry['pulse'][tone])} "
+                      f"{entry['measures'][tone]}")
+        self.stats["pulses"] += int(np.sum(entry["pulse"]))
         for rel, write, tone, word, value in entry["accesses"]:
             self.emit(f"{rel} {write} {tone} {word} {hex32(value)}")
         if result.request:
@@ -480,7 +540,7 @@ class Bench:
 
     def run(self):
         rng = self.rng
-        self.emit(f"build {self.tones} {self.windows + DIRECTED_WINDOWS}")
+        self.emit(f"build {self.tones} {self.windows + DIRECTED_WINDOWS + PULSE_WINDOWS}")
         for tone in (0, self.tones - 1):
             for word in range(4):
                 self.read(tone, word)
@@ -492,9 +552,12 @@ class Bench:
         upcoming = self.next_tag(0)
         previous_track = upcoming.tag.track
         number = 0
-        while number < self.windows + DIRECTED_WINDOWS:
+        while number < self.windows + DIRECTED_WINDOWS + PULSE_WINDOWS:
             if number == self.directed_from:
                 self.start_rails()
+                upcoming = self.next_tag(number)
+            if number == self.pulse_from:
+                self.start_pulses()
                 upcoming = self.next_tag(number)
             window = upcoming
             upcoming = self.next_tag(number + 1)
@@ -528,8 +591,8 @@ class Bench:
         self.emit("end")
         self.check_stimulus()
 
-    def start_rails(self):
-        """Clear the loop with a discarded host landing and run two tones alone until they reach the rails."""
+    def restart_loop(self):
+        """Clear the loop with a discarded host landing and let the next windows run undisturbed."""
         self.mode = MODE_RUN
         self.loop_on = True
         self.land_at = None
@@ -539,8 +602,18 @@ class Bench:
         self.hold = False
         self.emit("hold 0")
         self.discard_now(Window(Tag(track=True, count=self.count, clear=True)))
+
+    def start_rails(self):
+        """Run two tones alone until they reach the rails."""
+        self.restart_loop()
         for tone in range(self.tones):
             self.write(tone, track.WORD_ENABLE, int(tone in RAIL_TONES))
+
+    def start_pulses(self):
+        """Enable most tones again for the pulse windows."""
+        self.restart_loop()
+        for tone in range(self.tones):
+            self.write(tone, track.WORD_ENABLE, int(self.rng.random() < 0.9))
 
     def reset_in(self, window, upcoming, number):
         """Drain a window, reset in the middle of it, and access the region in the first cycle after."""
@@ -560,7 +633,8 @@ class Bench:
     def check_stimulus(self):
         """Refuse stimulus that leaves a rule unexercised."""
         needed = ("requests", "landings", "clears", "cancels", "outliers", "reacquires", "bound_hits", "retunes",
-                  "discards", "deferred_discards", "undecided", "held", "loop_off", "hold_mode", "resets")
+                  "discards", "deferred_discards", "undecided", "held", "loop_off", "hold_mode", "resets", "pulses",
+                  "pulse_outliers", "pulse_reacquires", "pulse_moves")
         missing = [name for name in needed if self.stats[name] == 0]
         if self.largest_offset < 1023:
             missing.append(f"offset at the rail (largest {self.largest_offset})")

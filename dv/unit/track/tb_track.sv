@@ -19,6 +19,7 @@ module tb_track_env
   localparam int ACCESS_TIMEOUT = 3 * TONES / 2 + 64;
   localparam int SOON_LEAD = 4;
   localparam int PASS_ANSWER = 2;
+  localparam int STAGE_PULSE = STAGE_MEASURE + PULSE_LEAD;
   localparam int PRE_CYCLES = 16;
   localparam int END_CYCLES = 6;
   localparam int MAX_ACCESSES = 8;
@@ -69,6 +70,8 @@ module tb_track_env
   drain_pair_t drain;
   logic drain_soon;
   track_pair_t out;
+  pulse_in_t pulse_in;
+  pulse_bits_t pulse_bits;
   track_discard_t discard;
   track_ctl_t ctl;
   track_status_t status;
@@ -81,6 +84,8 @@ module tb_track_env
       .drain     (drain),
       .drain_soon(drain_soon),
       .out       (out),
+      .pulse_in  (pulse_in),
+      .pulse_bits(pulse_bits),
       .discard   (discard),
       .ctl       (ctl),
       .status    (status)
@@ -100,12 +105,15 @@ module tb_track_env
   int tone_offset[TONES];
   logic tone_retune[TONES];
   int tone_decided[TONES];
+  logic tone_pulse[TONES];
+  int tone_measure[TONES];
   access_t window_access[MAX_ACCESSES];
 
   // Expectations that the checker consumes by cycle
   expected_pair_t expected_pairs[$];
   bit request_due[longint];
   int pass_due[longint];
+  pulse_in_t measure_due[longint];
 
   // Progress
   longint cycle;
@@ -122,6 +130,8 @@ module tb_track_env
   int count_reacquires;
   int count_bound_hits;
   int pairs_checked;
+  int measures_checked;
+  int pulses_sent;
   int requests_seen;
   int passes_checked;
   int accesses_done;
@@ -151,14 +161,19 @@ module tb_track_env
     junk_drain.valid = 1'b0;
   endfunction
 
+  function automatic pulse_bits_t junk_pulse_bits();
+    junk_pulse_bits = pulse_bits_t'($bits(pulse_bits_t)'(next_random()));
+    junk_pulse_bits.valid = 1'b0;
+  endfunction
+
   function automatic track_discard_t junk_discard();
     junk_discard = track_discard_t'($bits(track_discard_t)'(next_random()));
     junk_discard.valid = 1'b0;
   endfunction
 
   function automatic string describe(track_result_t result);
-    return $sformatf("i %0d q %0d sat %b offset %0d retune %b", $signed(result.acc.i), $signed(result.acc.q),
-                     result.acc.sat, result.offset, result.retune);
+    return $sformatf("i %0d q %0d sat %b offset %0d retune %b pulse %b", $signed(result.acc.i),
+                     $signed(result.acc.q), result.acc.sat, result.offset, result.retune, result.pulse);
   endfunction
 
   function automatic track_cfg_t make_cfg(int scale, int gain, int bound, int limit, int runs, int step,
@@ -192,11 +207,13 @@ module tb_track_env
       expected_pairs.delete();
       request_due.delete();
       pass_due.delete();
+      measure_due.delete();
       count_outliers = 0;
       count_reacquires = 0;
       count_bound_hits = 0;
       if (reset_edges > 1) begin
         if (out.valid !== 1'b0) fault($sformatf("out.valid %b in reset", out.valid));
+        if (pulse_in.valid !== 1'b0) fault($sformatf("pulse_in.valid %b in reset", pulse_in.valid));
         if (status.request !== 1'b0) fault($sformatf("request %b in reset", status.request));
         if (status.region_done !== 1'b0) fault($sformatf("region_done %b in reset", status.region_done));
       end
@@ -214,7 +231,7 @@ module tb_track_env
         if (latency < 0) begin
           latency = int'(now - head.in_cycle);
           $display("tb_track[%s]: latency L = %0d cycles", label, latency);
-          if (latency > MAX_LATENCY) fault($sformatf("latency %0d exceeds %0d", latency, MAX_LATENCY));
+          if (latency != int'(LAT_TRACK)) fault($sformatf("latency %0d, the package gives %0d", latency, LAT_TRACK));
         end
         if (now != head.in_cycle + latency)
           fault($sformatf("window %0d pair %0d out %0d cycles after its drain cycle, L is %0d", head.window,
@@ -239,6 +256,25 @@ module tb_track_env
                                          expected_pairs[0].in_cycle + MAX_LATENCY < now)) begin
       head = expected_pairs.pop_front();
       fault($sformatf("window %0d pair %0d never came out", head.window, head.pair));
+    end
+
+    // Check the measurement handed to capture in stage 8 of each pair
+    if ($isunknown(pulse_in.valid)) fault("pulse_in.valid unknown");
+    if (measure_due.exists(now)) begin
+      if ($isunknown(pulse_in)) begin
+        fault($sformatf("measurement has unknown bits: %h", pulse_in));
+      end else if (pulse_in !== measure_due[now]) begin
+        fault($sformatf("measurement valid %b m %0d %0d retune %b %b, expected m %0d %0d retune %b %b",
+                        pulse_in.valid, $signed(pulse_in.low.meas), $signed(pulse_in.high.meas),
+                        pulse_in.low.retune, pulse_in.high.retune, $signed(measure_due[now].low.meas),
+                        $signed(measure_due[now].high.meas), measure_due[now].low.retune,
+                        measure_due[now].high.retune));
+      end else begin
+        measures_checked++;
+      end
+      measure_due.delete(now);
+    end else if (pulse_in.valid === 1'b1) begin
+      fault("measurement with no pair in stage 8");
     end
 
     // Check the request in cycle t_r only
@@ -294,6 +330,7 @@ module tb_track_env
   task automatic drive_idle();
     drain = junk_drain();
     drain_soon = 1'b0;
+    pulse_bits = junk_pulse_bits();
     discard = junk_discard();
     ctl.cancel = 1'b0;
     ctl.pass_read = 1'b0;
@@ -392,6 +429,7 @@ module tb_track_env
     int end_rel = busy_rel + END_CYCLES;
     track_pair_t pair;
     expected_pair_t entry;
+    pulse_in_t measure;
 
     for (int rel = -PRE_CYCLES; rel <= end_rel; rel++) begin
       if (rel > -PRE_CYCLES) @(negedge clk);
@@ -423,13 +461,36 @@ module tb_track_env
         pair.valid = 1'b1;
         pair.first = drain.first;
         pair.last = drain.last;
-        pair.low = '{retune: tone_retune[2*rel], offset: RECORD_OFFSET_BITS'(tone_offset[2*rel]), acc: drain.low};
-        pair.high = '{retune: tone_retune[2*rel+1], offset: RECORD_OFFSET_BITS'(tone_offset[2*rel+1]),
-                      acc: drain.high};
+        pair.low = '{
+            pulse: tone_pulse[2*rel],
+            retune: tone_retune[2*rel],
+            offset: RECORD_OFFSET_BITS'(tone_offset[2*rel]),
+            acc: drain.low
+        };
+        pair.high = '{
+            pulse: tone_pulse[2*rel+1],
+            retune: tone_retune[2*rel+1],
+            offset: RECORD_OFFSET_BITS'(tone_offset[2*rel+1]),
+            acc: drain.high
+        };
         entry = '{in_cycle: cycle, window: window_number, pair: rel, value: pair};
         expected_pairs.push_back(entry);
+        measure.valid = 1'b1;
+        measure.low = '{retune: tone_retune[2*rel], meas: MEASURE_BITS'(tone_measure[2*rel])};
+        measure.high = '{retune: tone_retune[2*rel+1], meas: MEASURE_BITS'(tone_measure[2*rel+1])};
+        measure_due[cycle+STAGE_MEASURE] = measure;
       end else begin
         drain = junk_drain();
+      end
+
+      // Give the pulse bits of each pair in its stage 10
+      if (rel >= STAGE_PULSE && rel < STAGE_PULSE + int'(PAIRS)) begin
+        pulse_bits.valid = 1'b1;
+        pulse_bits.low = tone_pulse[2*(rel-STAGE_PULSE)];
+        pulse_bits.high = tone_pulse[2*(rel-STAGE_PULSE)+1];
+        pulses_sent += int'(pulse_bits.low) + int'(pulse_bits.high);
+      end else begin
+        pulse_bits = junk_pulse_bits();
       end
 
       // Drive the settings in force in cycle c_d, others around it
@@ -533,14 +594,17 @@ module tb_track_env
     for (int tone = 0; tone < int'(TONES); tone++) begin
       void'($fgets(text, fd));
       line_number++;
-      items = $sscanf(text, "%d %d %d %d %d %d", value[0], value[1], value[2], value[3], value[4], value[5]);
-      if (items != 6) $fatal(1, "tb_track[%s]: line %0d: bad tone line", label, line_number);
+      items = $sscanf(text, "%d %d %d %d %d %d %d %d", value[0], value[1], value[2], value[3], value[4], value[5],
+                      value[6], value[7]);
+      if (items != 8) $fatal(1, "tb_track[%s]: line %0d: bad tone line", label, line_number);
       tone_i[tone] = value[0];
       tone_q[tone] = value[1];
       tone_sat[tone] = 1'(value[2]);
       tone_offset[tone] = value[3];
       tone_retune[tone] = 1'(value[4]);
       tone_decided[tone] = value[5];
+      tone_pulse[tone] = 1'(value[6]);
+      tone_measure[tone] = value[7];
     end
     for (int k = 0; k < w.accesses; k++) begin
       void'($fgets(text, fd));
@@ -687,6 +751,7 @@ module tb_track_env
     rst_n = 1'b0;
     drain = junk_drain();
     drain_soon = 1'b0;
+    pulse_bits = junk_pulse_bits();
     discard = junk_discard();
     ctl = '0;
     ctl.mode = TRACK_OFF;
@@ -699,12 +764,14 @@ module tb_track_env
     repeat (MAX_LATENCY + 8) next_cycle();
     if (expected_pairs.size() != 0) fault($sformatf("%0d pairs never came out", expected_pairs.size()));
     if (request_due.size() != 0 || pass_due.size() != 0) fault("requests or pass answers still due at the end");
+    if (measure_due.size() != 0) fault($sformatf("%0d measurements never came", measure_due.size()));
     if (count_outliers != 0 || count_reacquires != 0 || count_bound_hits != 0)
       fault("counter pulses after the last window");
     $display("tb_track[%s]: %0d windows, %0d pairs, %0d requests, %0d pass answers", label, window_number,
              pairs_checked, requests_seen, passes_checked);
     $display("tb_track[%s]: %0d region accesses (longest %0d cycles), %0d discards, %0d cancels, %0d status checks",
              label, accesses_done, worst_access, discards_sent, cancels_sent, status_checks);
+    $display("tb_track[%s]: %0d measurements, %0d pulse records", label, measures_checked, pulses_sent);
     $display("tb_track[%s]: %0d resets, L = %0d, %0d faults", label, resets, latency, faults);
     done = 1'b1;
   end
