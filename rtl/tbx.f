@@ -14,6 +14,7 @@ rtl/tbx_table.sv
 rtl/tbx_change.sv
 rtl/tbx_main_regs.sv
 rtl/tbx_track_regs.sv
+rtl/tbx_capture_regs.sv
 rtl/tbx_regs.sv
 rtl/tbx_pps.sv
 rtl/tbx_time.sv
@@ -31,7 +32,11 @@ rtl/tbx_demod_acc.sv
 rtl/tbx_result_buf.sv
 rtl/tbx_demod.sv
 rtl/tbx_qmon.sv
+rtl/tbx_pulse_tone.sv
+rtl/tbx_pulse.sv
 rtl/tbx_track_tone.sv
 rtl/tbx_track.sv
+rtl/tbx_pkt_fifo.sv
+rtl/tbx_event.sv
 rtl/tbx_pkt.sv
 rtl/tbx_top.sv

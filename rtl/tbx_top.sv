@@ -80,6 +80,18 @@ module tbx_top
   track_discard_t                 track_discard;
   track_ctl_t                     track_ctl;
   track_status_t                  track_status;
+  frame_hdr_t                     drain_hdr;
+  frame_hdr_t                     frame_hdr;
+  pulse_in_t                      pulse_in;
+  pulse_bits_t                    pulse_bits;
+  event_pair_t                    event_pair;
+  capture_ctl_t                   capture_ctl;
+  capture_status_t                capture_status;
+  event_status_t                  event_status;
+  logic                           event_ready;
+  logic       [     SEQ_BITS-1:0] event_seq;
+  logic                           event_take;
+  event_stream_t                  event_stream;
 
   // Reset release
   tbx_reset_sync u_reset_sync (
@@ -134,7 +146,10 @@ module tbx_top
       .pps_cfg   (pps_cfg),
       .pps_status(pps_status),
       .track_ctl (track_ctl),
-      .track_status(track_status)
+      .track_status(track_status),
+      .capture_ctl(capture_ctl),
+      .capture_status(capture_status),
+      .event_status(event_status)
   );
 
   tbx_time #(
@@ -245,6 +260,8 @@ module tbx_top
       .flush          (time_flush),
       .drain_soon     (drain_soon),
       .drain          (drain),
+      .drain_hdr      (drain_hdr),
+      .frame_hdr      (frame_hdr),
       .track_in       (track_pair),
       .discard        (track_discard),
       .frame_ready    (frame_ready),
@@ -265,8 +282,42 @@ module tbx_top
       .drain_soon(drain_soon),
       .discard   (track_discard),
       .ctl       (track_ctl),
+      .pulse_in  (pulse_in),
+      .pulse_bits(pulse_bits),
       .out       (track_pair),
       .status    (track_status)
+  );
+
+  // Photon-pulse capture beside the loop
+  tbx_pulse #(
+      .CFG(CFG)
+  ) u_pulse (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .drain     (drain),
+      .drain_soon(drain_soon),
+      .drain_hdr (drain_hdr),
+      .pulse_in  (pulse_in),
+      .ctl       (capture_ctl),
+      .pulse_bits(pulse_bits),
+      .events    (event_pair),
+      .status    (capture_status)
+  );
+
+  tbx_event #(
+      .CFG(CFG)
+  ) u_event (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .drain_start(drain.valid && drain.first),
+      .drain_hdr  (drain_hdr),
+      .cfg        (capture_ctl.cfg),
+      .event_pair (event_pair),
+      .event_ready(event_ready),
+      .event_seq  (event_seq),
+      .event_take (event_take),
+      .stream     (event_stream),
+      .status     (event_status)
   );
 
   // Output path
@@ -292,6 +343,11 @@ module tbx_top
       .rst_n      (rst_sync_n),
       .frame_ready(frame_ready),
       .frame_take (frame_take),
+      .frame_hdr  (frame_hdr),
+      .event_ready(event_ready),
+      .event_seq  (event_seq),
+      .event_take (event_take),
+      .event_in   (event_stream),
       .rec        (qmon_rec),
       .axis       (axis),
       .tready     (axis_tready),
