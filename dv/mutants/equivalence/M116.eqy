@@ -1,1 +1,0 @@
-M113.eqy
