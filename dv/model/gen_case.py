@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from tbx_model import BlockModel, joint_period  # noqa: E402
 from tbx_model.case import expand_tracking, load_case  # noqa: E402
 from tbx_model.channel_gain import CENTRE, measured_gains  # noqa: E402
-from tbx_model.control import NAMES, REGISTERS, Access  # noqa: E402
+from tbx_model.control import CAPTURE_COUNTERS, CAPTURE_PAGE, CAPTURE_REGION, NAMES, REGISTERS, Access  # noqa: E402
 from tbx_model.noise import ready_pattern  # noqa: E402
 from tbx_model.plant import write_plants, write_pulses  # noqa: E402
 
@@ -108,6 +108,70 @@ def write_converter_check(out_dir, model, cycles):
     write_noise(os.path.join(out_dir, "adc.txt"), (model.adc_re, model.adc_im, model.adc_ovr), cycles)
 
 
+# Report and check what capture did
+CAPTURE_TOTALS = ("event_frames", "events", "triggers", "lost", "vetoed", "aborted", "truncated", "coincident",
+                  "drops")
+
+
+def uses_capture(case):
+    return bool(case.get("capture")) or any(access.address in CAPTURE_PAGE or access.address in CAPTURE_REGION
+                                            for access in case["accesses"])
+
+
+def capture_totals(model):
+    """Totals over the drained windows, whatever became of their frames, and the event frames dropped for certain."""
+    totals = dict.fromkeys(CAPTURE_TOTALS, 0)
+    for entry in model.completed:
+        state = entry.get("capture")
+        if state is None:
+            continue
+        for name in ("triggers", "lost", "vetoed", "aborted", "truncated"):
+            totals[name] += state[name]
+        totals["coincident"] += int(state["coincident"])
+        if "event_output" in entry:
+            totals["event_frames"] += 1
+            totals["events"] += len(state["events"])
+            totals["drops"] += entry["event_output"] == "dropped"
+    return totals
+
+
+def capture_report(case, model):
+    totals = capture_totals(model)
+    lines = [f"capture {name.replace('_', ' ')}: {value}" for name, value in totals.items()]
+    spec = case.get("capture_expect") or {}
+    problems = []
+    for key, bound in spec.items():
+        name, _, side = key.rpartition("_")
+        if name in totals and side in ("min", "max"):
+            value = totals[name]
+            if (side == "min" and value < int(bound)) or (side == "max" and value > int(bound)):
+                problems.append(f"capture {name.replace('_', ' ')}: {value}, expected {side} {bound}")
+        elif key in ("event_tones", "quiet_tones"):
+            counts = {}
+            for entry in model.completed:
+                if "event_output" not in entry:
+                    continue
+                for event in entry["capture"]["events"]:
+                    counts[event.tone] = counts.get(event.tone, 0) + 1
+            for tone in bound:
+                seen = counts.get(int(tone), 0)
+                lines.append(f"tone {tone}: {seen} events sent")
+                if (key == "event_tones") != (seen > 0):
+                    problems.append(f"tone {tone} has {seen} events, expected "
+                                    f"{'some' if key == 'event_tones' else 'none'}")
+        elif key == "no_track_landing_from":
+            landings = [g for g in model.control.track_landings if 2 * g >= int(bound)]
+            lines.append(f"tracking landings from cycle {bound}: {len(landings)}")
+            if landings:
+                problems.append(f"tracking landings at generator index {' '.join(map(str, landings))}, expected none "
+                                f"from cycle {bound}")
+        else:
+            problems.append(f"unknown capture_expect field {key}")
+    if problems:
+        raise CaseError("capture does not do what the case states:\n  " + "\n  ".join(problems))
+    return lines
+
+
 # Report and check what the loop did
 def tracking_report(case, model):
     control = model.control
@@ -182,12 +246,13 @@ def generate(case_path, out_dir, quiet=False):
 
     # Append the counter reads
     final_reads = []
+    final_counters = FINAL_COUNTERS + (CAPTURE_COUNTERS if uses_capture(case) else ())
     if case["counter_reads"]:
-        first = cycles - FINAL_READ_SPACING * (len(FINAL_COUNTERS) + 1)
+        first = cycles - FINAL_READ_SPACING * (len(final_counters) + 1)
         last_listed = max((access.cycle for access in accesses), default=0)
         if first <= last_listed:
             raise CaseError("no room for the counter reads at the end of the run")
-        for number, name in enumerate(FINAL_COUNTERS):
+        for number, name in enumerate(final_counters):
             final_reads.append(Access(first + FINAL_READ_SPACING * number, False, REGISTERS[name], 0, {}))
     accesses = accesses + final_reads
 
@@ -240,15 +305,20 @@ def generate(case_path, out_dir, quiet=False):
         for low, high in pps.transient_indices():
             handle.write(f"{pps.cycle_of(low)} {pps.cycle_of(high)}\n")
 
-    # Write frames and windows
+    # Write frames of both kinds in the order they leave, each window frame ahead of its event frame
     sent = [entry for entry in model.completed if entry["output"] == "sent"]
     maybe = [entry for entry in model.completed if entry["output"] == "uncertain" and not entry.get("unpredictable")]
-    with open(os.path.join(out_dir, "expected.txt"), "w") as handle:
-        for entry in sent:
-            handle.write(f"{entry['window'].sequence} {entry.get('frame_text') or entry['frame'].hex()}\n")
-    with open(os.path.join(out_dir, "maybe.txt"), "w") as handle:
-        for entry in maybe:
-            handle.write(f"{entry['window'].sequence} {entry.get('frame_text') or entry['frame'].hex()}\n")
+    listed = {"sent": [], "uncertain": []}
+    for entry in model.completed:
+        sequence = entry["window"].sequence
+        if entry["output"] in listed and not entry.get("unpredictable"):
+            listed[entry["output"]].append((sequence, 0, entry.get("frame_text") or entry["frame"].hex()))
+        if entry.get("event_output") in listed:
+            listed[entry["event_output"]].append((sequence, 1, entry["event_frame"].hex()))
+    for name, outcome in (("expected.txt", "sent"), ("maybe.txt", "uncertain")):
+        with open(os.path.join(out_dir, name), "w") as handle:
+            for sequence, _, text in sorted(listed[outcome]):
+                handle.write(f"{sequence} {text}\n")
     with open(os.path.join(out_dir, "windows.txt"), "w") as handle:
         for entry in model.completed:
             window = entry["window"]
@@ -259,7 +329,7 @@ def generate(case_path, out_dir, quiet=False):
     # Write final counters
     uncertain = []
     with open(os.path.join(out_dir, "counters.txt"), "w") as handle:
-        for name in FINAL_COUNTERS:
+        for name in final_counters:
             value, certain = model.counter_value(name, cycles)
             handle.write(f"{name} {value}\n")
             if not certain:
@@ -289,7 +359,7 @@ def generate(case_path, out_dir, quiet=False):
         f"unchecked reads: {sum(1 for access in model.control.accesses if not access.write and access.mask == 0)}",
         f"counter loads at cycle: {' '.join(str(load['cycle']) for load in model.control.pps.loads) or 'none'}",
         f"old DAC samples held at zero after a load: {model.transient_samples}",
-    ] + tracking_report(case, model)
+    ] + tracking_report(case, model) + capture_report(case, model)
     with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     for line in lines[2:]:

@@ -3,12 +3,14 @@ import json
 
 import numpy as np
 
+from . import capture
 from .channel_gain import channel_taps
 from .control import REGION_BASE, REGION_STRIDE, REGISTERS, TABLE_BANK_STRIDE, TABLE_BASE, Access, N_RESET
 from .pps import expand_pulses
 
 TABLE_WRITE_SPACING = 8
 REGION_WORDS = {"TRACK_ETA": 0, "TRACK_ENABLE": 1, "TRACK_OFFSET": 2, "TRACK_ESTIMATE": 3}
+CAPTURE_WORDS = {"CAPTURE_THRESHOLD": 0, "CAPTURE_ENABLE": 1, "CAPTURE_BASELINE": 2, "CAPTURE_STATE": 3}
 # Cycles between the per-tone writes of a tracking setup, enough for a region access that does not wait
 REGION_WRITE_SPACING = 8
 DEFAULT_CONVERTER = {"delay": 0, "gain_re": 16384, "gain_im": 16384, "noise_sigma": 0.0,
@@ -28,6 +30,8 @@ def address_of(op, key):
         name, _, tone = target.upper().partition(":")
         if tone and name in REGION_WORDS:
             return region_address(number(tone), REGION_WORDS[name])
+        if tone and name in CAPTURE_WORDS:
+            return capture_address(number(tone), CAPTURE_WORDS[name])
         if name in REGISTERS:
             return REGISTERS[name]
     return number(target)
@@ -35,6 +39,10 @@ def address_of(op, key):
 
 def region_address(tone, word):
     return REGION_BASE + REGION_STRIDE * tone + 4 * word
+
+
+def capture_address(tone, word):
+    return capture.REGION_ADDRESS + capture.REGION_STRIDE * tone + 4 * word
 
 
 def table_address(bank, tone, word=0):
@@ -210,10 +218,39 @@ def prepare_case(case):
             accesses.append(Access(cycle, False, address_of(op, "read"), 0, source))
         else:
             raise ValueError(f"operation {index} has no write, read or table field")
+    accesses += capture_writes(case.get("capture"), converter)
     return {"tones": tones, "cycles": cycles, "seed": seed, "converter": converter, "accesses": accesses,
             "ready": case.get("ready", {"percent": 100}), "description": case.get("description", ""),
             "counter_reads": case.get("counter_reads", True), "pps": expand_pulses(case.get("pps"), seed),
-            "tracking": case.get("tracking")}
+            "tracking": case.get("tracking"), "capture": case.get("capture"),
+            "capture_expect": case.get("capture_expect")}
+
+
+# Write the per-tone capture setup from the case's capture object
+def capture_writes(spec, converter):
+    """Threshold, then enable, of every listed tone, 8 cycles apart from the object's cycle."""
+    if not spec or "cycle" not in spec:
+        return []
+    listed = spec.get("tones", "plants")
+    if listed == "plants":
+        listed = [plant["tone"] for plant in converter.get("plants", []) if "tone" in plant]
+    thresholds = spec.get("threshold", 0)
+    cycle = number(spec["cycle"])
+    accesses = []
+    for tone in listed:
+        tone = number(tone)
+        if isinstance(thresholds, dict):
+            if str(tone) not in thresholds:
+                raise ValueError(f"capture: no threshold for tone {tone}")
+            threshold = number(thresholds[str(tone)])
+        else:
+            threshold = number(thresholds)
+        accesses.append(Access(cycle, True, capture_address(tone, capture.WORD_THRESHOLD), threshold & 0xFFFF,
+                               {"capture": tone}))
+        accesses.append(Access(cycle + REGION_WRITE_SPACING, True, capture_address(tone, capture.WORD_ENABLE),
+                               int(bool(spec.get("enable", True))), {"capture": tone}))
+        cycle += 2 * REGION_WRITE_SPACING
+    return accesses
 
 
 # Write the loop's setup from the case's tracking object

@@ -3,8 +3,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import monitor
-from . import track
+from . import capture, monitor, track
 from .period import joint_period
 from .pps import PPS_PAGE, PPS_REGISTERS, Pps
 from .sweep import SWEEP_REGISTERS, Sweep
@@ -29,18 +28,29 @@ TRACK_REGISTERS = {
     "TRACK_OUTLIER": 0x214, "TRACK_STEP": 0x218, "TRACK_LANDINGS": 0x220, "TRACK_OUTLIERS": 0x224,
     "TRACK_REACQUIRES": 0x228, "TRACK_BOUND_HITS": 0x22C,
 }
+CAPTURE_REGISTERS = {
+    "CAPTURE_MODE": 0x280, "CAPTURE_STATUS": 0x284, "CAPTURE_CONTROL": 0x288, "CAPTURE_TIMING": 0x28C,
+    "CAPTURE_COINCIDENCE": 0x290, "CAPTURE_TRIGGERS": 0x2A0, "CAPTURE_EVENTS": 0x2A4, "CAPTURE_LOST": 0x2A8,
+    "CAPTURE_VETOED": 0x2AC, "CAPTURE_ABORTED": 0x2B0, "CAPTURE_TRUNCATED": 0x2B4, "CAPTURE_COINCIDENT": 0x2B8,
+    "CAPTURE_DROPS": 0x2BC,
+}
 REGISTERS.update(SWEEP_REGISTERS)
 REGISTERS.update(PPS_REGISTERS)
 REGISTERS.update(TRACK_REGISTERS)
+REGISTERS.update(CAPTURE_REGISTERS)
 NAMES = {address: name for name, address in REGISTERS.items()}
 READ_ONLY = {"ID", "CONFIG", "STATUS", "N_ACTIVE", "N_PENDING", "EPOCH", "DC_RE", "DC_IM", "COUNT_LO", "COUNT_HI",
-             "SWEEP_STATUS", "TRACK_STATUS"}
+             "SWEEP_STATUS", "TRACK_STATUS", "CAPTURE_STATUS"}
 TRACK_COUNTERS = ("TRACK_LANDINGS", "TRACK_OUTLIERS", "TRACK_REACQUIRES", "TRACK_BOUND_HITS")
+CAPTURE_COUNTERS = ("CAPTURE_TRIGGERS", "CAPTURE_EVENTS", "CAPTURE_LOST", "CAPTURE_VETOED", "CAPTURE_ABORTED",
+                    "CAPTURE_TRUNCATED", "CAPTURE_COINCIDENT", "CAPTURE_DROPS")
 COUNTERS = ("CSUM_CLIPS", "SYNTH_CLIPS", "OVERRANGES", "DROPS", "ABORTS", "FRAMES", "SATURATIONS",
-            "GLITCHES") + TRACK_COUNTERS
+            "GLITCHES") + TRACK_COUNTERS + CAPTURE_COUNTERS
 TABLE_BASE = 0x8000
 TABLE_BANK_STRIDE = 0x2000
 TRACK_PAGE = range(0x200, 0x280)
+CAPTURE_PAGE = range(0x280, 0x300)
+CAPTURE_REGION = range(capture.REGION_ADDRESS, capture.REGION_END)
 REGION_BASE = 0xC000
 REGION_STRIDE = 16
 TRACK_OFF, TRACK_RUN, TRACK_HOLD = 0, 1, 2
@@ -54,6 +64,12 @@ TRACK_FIELDS = {"TRACK_SCALE": 0x1F, "TRACK_GAIN": 0xF, "TRACK_BOUND": 0x3FF, "T
                 "TRACK_STEP": 0xFFFF}
 TRACK_RESETS = {"TRACK_SCALE": 0, "TRACK_GAIN": 2, "TRACK_BOUND": 8, "TRACK_OUTLIER": 0x00080400,
                 "TRACK_STEP": 0x00002001}
+
+# Register fields of the capture page, written and read back
+CAPTURE_FIELDS = {"CAPTURE_MODE": 0x31, "CAPTURE_CONTROL": 0xFF03, "CAPTURE_TIMING": 0xFFFFFF,
+                  "CAPTURE_COINCIDENCE": 0xFFF}
+CAPTURE_RESETS = {"CAPTURE_MODE": 0, "CAPTURE_CONTROL": capture.CONTROL_RESET, "CAPTURE_TIMING": capture.TIMING_RESET,
+                  "CAPTURE_COINCIDENCE": capture.COINCIDENCE_RESET}
 
 ERROR_BITS = {"N_ILLEGAL": 0, "COMMIT_REJECTED": 1, "START_REJECTED": 2, "TABLE_REJECTED": 3,
               "DELAY_REJECTED": 4, "VALUE_REJECTED": 5, "ADDRESS": 6, "SWEEP_REJECTED": 7}
@@ -80,6 +96,7 @@ class Access:
     deferred: str = ""
     reason: str = ""
     region: tuple = None
+    capture_region: tuple = None
 
 
 @dataclass
@@ -100,6 +117,7 @@ class Window:
     land: bool = False
     clear: bool = False
     discarded_at: int = -1
+    capture: int = 0
 
     def tag(self):
         return track.Tag(self.track, self.count, self.land, self.clear)
@@ -190,6 +208,13 @@ class Control:
         self.cancels = []
         self.host_pending = np.zeros(2 * indices + 2, dtype=bool)
 
+        # Reset capture registers
+        self.capture_registers = dict(CAPTURE_RESETS)
+        self.capture_setting = 0
+        self.capture_held = False
+        self.capture_settings_changes = [(-1, capture.CaptureSettings())]
+        self.capture_accesses = []
+
     # Apply generator events at index g
     def _generator_step(self, g):
         finish = abort = start = False
@@ -254,6 +279,7 @@ class Control:
             window.count = self.track_count
             window.land = tracked
             window.clear = landed is not None
+            window.capture = self.capture_setting
             self.windows.append(window)
             self.current = window
 
@@ -330,6 +356,10 @@ class Control:
             return self.pps.access(access, done, m)
         if address in TRACK_PAGE:
             return self._track_access(access, done, m)
+        if address in CAPTURE_PAGE:
+            return self._capture_access(access, done, m)
+        if address in CAPTURE_REGION:
+            return self._capture_region_access(access)
         if address >= REGION_BASE:
             return self._region_access(access, done, m)
         if address >= TABLE_BASE:
@@ -459,6 +489,9 @@ class Control:
         self.settings_landings.append(g)
         self.settings_pending = None
         self.status_changes.append(g)
+        if self.capture_held:
+            self.capture_setting = self.capture_registers["CAPTURE_MODE"]
+            self.capture_held = False
         if self.track_held is not None:
             self.track_on = self.track_held
             self.track_held = None
@@ -640,6 +673,81 @@ class Control:
             self._reject(access, "ADDRESS")
         elif not access.write:
             access.deferred = "REGION"
+
+    # Decode the capture page
+    def _capture_access(self, access, done, m):
+        name = NAMES.get(access.address)
+        data = access.data & 0xFFFFFFFF
+        if name not in CAPTURE_REGISTERS:
+            access.read_data = 0
+            self._reject(access, "ADDRESS")
+            return
+        if not access.write:
+            access.read_data = self.capture_registers.get(name, 0)
+            if name not in CAPTURE_FIELDS:
+                access.deferred = name
+            return
+        if name == "CAPTURE_STATUS":
+            self._reject(access, "ADDRESS")
+        elif name in CAPTURE_COUNTERS:
+            self.counter_clears[name].append(done)
+        elif name == "CAPTURE_MODE" and capture.mode_rejected(data):
+            self._reject(access, "VALUE_REJECTED")
+        elif name == "CAPTURE_CONTROL" and capture.control_rejected(data):
+            self._reject(access, "VALUE_REJECTED")
+        elif name == "CAPTURE_TIMING" and capture.timing_rejected(data):
+            self._reject(access, "VALUE_REJECTED")
+        elif name == "CAPTURE_MODE":
+            self.capture_registers[name] = data & CAPTURE_FIELDS[name]
+            self._capture_mode_write(m)
+        else:
+            self.capture_registers[name] = data & CAPTURE_FIELDS[name]
+            registers = self.capture_registers
+            settings = capture.CaptureSettings.from_registers(registers["CAPTURE_CONTROL"], registers["CAPTURE_TIMING"],
+                                                              registers["CAPTURE_COINCIDENCE"])
+            self.capture_settings_changes.append((done, settings))
+
+    # The capture setting applies to the next start while idle, and is held like any setting otherwise
+    def _capture_mode_write(self, m):
+        if self.state == IDLE and self.settings_pending is None:
+            self.capture_setting = self.capture_registers["CAPTURE_MODE"]
+        else:
+            self.capture_held = True
+            self._settings_write(m)
+
+    # Per-tone capture region: threshold and enable are written, every word is read after capture has run
+    def _capture_region_access(self, access):
+        tone, within = divmod(access.address - capture.REGION_ADDRESS, capture.REGION_STRIDE)
+        if tone >= self.tones or within % 4:
+            access.read_data = 0
+            self._reject(access, "ADDRESS")
+            return
+        word = within // 4
+        access.capture_region = (tone, word)
+        self.capture_accesses.append(access)
+        if access.write and word >= capture.WORD_BASELINE:
+            self._reject(access, "ADDRESS")
+        elif not access.write:
+            access.deferred = "CAPTURE_REGION"
+
+    def capture_shown(self, m):
+        """CAPTURE_STATUS in channel sample m: the setting of the last window started by then."""
+        value = 0
+        for window in self.windows:
+            if window.start > m:
+                break
+            value = window.capture
+        return value
+
+    def capture_status_changes(self):
+        """Window starts at which CAPTURE_STATUS takes a new value."""
+        changes = []
+        shown = 0
+        for window in self.windows:
+            if window.capture != shown:
+                changes.append(window.start)
+                shown = window.capture
+        return changes
 
     def _read(self, name, access, done, m):
         if name == "ID":

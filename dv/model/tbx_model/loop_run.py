@@ -1,7 +1,7 @@
 # Tracking loop over the windows of a run
 import numpy as np
 
-from . import track
+from . import capture, track
 from .control import TRACK_OFF
 
 # Cycles from the first cycle of a drain to the cycle that asks for a pass, beyond T / 2
@@ -13,12 +13,14 @@ REGION_SETTLE = 4
 # A drained window is taken by the loop in the first cycle of its drain
 TAKE_LAG = 0
 COUNTED = ("TRACK_OUTLIERS", "TRACK_REACQUIRES", "TRACK_BOUND_HITS")
+CAPTURE_COUNTED = ("CAPTURE_TRIGGERS", "CAPTURE_LOST", "CAPTURE_ABORTED", "CAPTURE_TRUNCATED", "CAPTURE_COINCIDENT")
 
 
 class LoopRun:
     """Takes every window in start order at the cycles of the datapath chapter: a completed window at its
     drain, an aborted or discarded one when it is handed over. Host writes, cancels and reads of the loop
-    are placed on the same cycle axis."""
+    are placed on the same cycle axis. Capture takes each drained window between the loop's records and its
+    measurement, because its pulse records gate the loop."""
 
     def __init__(self, model, assumed):
         self.model = model
@@ -27,14 +29,21 @@ class LoopRun:
         self.assumed = {request["cycle"] for request in assumed}
         self.loop = track.TrackingLoop(self.tones)
         self.requests = []
-        self.events = {name: [] for name in COUNTED}
+        self.events = {name: [] for name in COUNTED + CAPTURE_COUNTED}
         self.changes = []
         self.flight = []
         self.reads = {}
+        self.capture = capture.CaptureTones(self.tones)
+        self.history = capture.EventHistory()
+        self.thresholds = [0] * self.tones
+        self.enables = [False] * self.tones
+        self.capture_changes = []
+        self.completion = {}
 
     def run(self):
         self._busy_spans()
-        self._region_timing()
+        self._region_timing(self.control.region_accesses, self.busy)
+        self._region_timing(self.control.capture_accesses, self.capture_busy)
         self._check_table_waits()
         for cycle, _, kind, item in self._timeline():
             if kind == "cancel" and self.loop.in_flight:
@@ -44,33 +53,39 @@ class LoopRun:
             elif kind == "write":
                 tone, word = item.region
                 self.loop.region_write(tone, word, item.data & 0xFFFFFFFF)
+            elif kind == "capture_write":
+                self._capture_write(item)
             elif kind == "drain":
                 self._drain(item)
             elif kind == "discard":
                 self._discard(cycle, item)
             elif kind == "read":
                 self._read(item)
+            elif kind == "capture_read":
+                tone, word = item.capture_region
+                self.reads[id(item)] = self._capture_word(tone, word)
         self._settle_reads()
         return self
 
-    # Spans in which the per-tone region is busy
+    # Spans in which the per-tone regions are busy
     def _busy_spans(self):
         tones = self.tones
         self.busy = []
+        self.capture_busy = []
         for entry in self.model.completed:
             last = entry["request"] + (tones if entry["request"] in self.assumed else 0)
             self.busy.append((entry["drain"] - REGION_LEAD, last))
+            self.capture_busy.append((entry["drain"] - REGION_LEAD, entry["request"]))
 
-    def _region_timing(self):
+    def _region_timing(self, accesses, busy):
         """Completion bracket of every region access, and a check that the next transfer waits for it."""
         ordered = self.control.accesses
         following = {id(access): ordered[number + 1] if number + 1 < len(ordered) else None
                      for number, access in enumerate(ordered)}
-        self.completion = {}
-        for access in self.control.region_accesses:
+        for access in accesses:
             first = access.cycle + 1
             low, high = first, first + REGION_SETTLE
-            for begin, end in self.busy:
+            for begin, end in busy:
                 if begin <= first <= end:
                     low, high = end + 1, end + 1 + REGION_SETTLE
                     break
@@ -104,6 +119,12 @@ class LoopRun:
                 events.append((high, 1, "write", access))
             elif not access.write:
                 events.append((low, 3, "read", access))
+        for access in control.capture_accesses:
+            low, high = self.completion[id(access)]
+            if access.write and not access.error:
+                events.append((high, 1, "capture_write", access))
+            elif not access.write:
+                events.append((low, 3, "capture_read", access))
 
         # Hand the windows over in start order
         entries = {id(entry["window"]): entry for entry in model.completed}
@@ -135,8 +156,10 @@ class LoopRun:
         tag = window.tag()
         mode = value_at(control.mode_changes, drain, TRACK_OFF)
         settings = value_at(control.loop_settings_changes, drain, track.Settings())
-        result = self.loop.drain(entry["i"], entry["q"], entry["saturated"], entry["flags"], tag, entry["after_land"],
-                                 mode, settings, self._held(drain), self._held(request))
+        result = self.loop.take(tag, entry["after_land"])
+        pulse = self._capture(entry, result, settings)
+        result = self.loop.measure(result, entry["i"], entry["q"], entry["saturated"], entry["flags"], tag, mode,
+                                   settings, self._held(drain), self._held(request), pulse)
         if tag.land and not result.landed:
             raise ValueError(f"window at index {window.start} carries a tracking landing that the loop does not "
                              f"expect")
@@ -157,6 +180,54 @@ class LoopRun:
             self._flight_ends(drain + TAKE_LAG + 1)
         if result.request:
             self.flight.append([request + 1, None])
+
+    # Take a drained window through capture, between the records' offsets and the loop's measurement
+    def _capture(self, entry, result, loop_settings):
+        window = entry["window"]
+        drain, request = entry["drain"], entry["request"]
+        settings = value_at(self.control.capture_settings_changes, drain, capture.CaptureSettings())
+        on = bool(window.capture & 1)
+        flags = (entry["flags"] & 7) | (entry["saturated"].astype(np.int64) << 3)
+        measurements = [0] * self.tones
+        if on:
+            measurements = [track.measurement(int(entry["i"][tone]), int(entry["q"][tone]),
+                                              self.loop.parameters[tone], loop_settings.scale, result.offsets[tone])
+                            for tone in range(self.tones)]
+        outcome = self.capture.window(settings, window.sequence, window.first, on, self.thresholds, self.enables,
+                                      measurements, flags.tolist(), result.retune)
+
+        # Mark the window before, then take this window's events through the store
+        marked = self.history.drained(window.sequence, outcome.triggers, settings.coincidence)
+        sent, lost, vetoed = capture.store_events(outcome.events, self.tones, self.history, settings.veto)
+        entry["pulse"] = np.array(outcome.pulse, dtype=bool)
+        entry["measurements"] = measurements
+        entry["capture"] = {"on": on, "select": (window.capture >> 4) & 3, "events": sent, "lost": lost,
+                            "vetoed": vetoed, "triggers": outcome.triggers, "truncated": outcome.truncated,
+                            "aborted": outcome.aborted, "coincident": marked,
+                            "states": [self.capture.state(tone) for tone in range(self.tones)]}
+        for name, count, span in (("CAPTURE_TRIGGERS", outcome.triggers, (drain, request)),
+                                  ("CAPTURE_TRUNCATED", outcome.truncated, (drain, request)),
+                                  ("CAPTURE_LOST", lost, (drain, request)),
+                                  ("CAPTURE_ABORTED", outcome.aborted, (drain, drain)),
+                                  ("CAPTURE_COINCIDENT", int(marked), (drain, request))):
+            self.events[name] += [span] * count
+        if on or outcome.cleared:
+            self.capture_changes.append((drain, request))
+        return outcome.pulse
+
+    def _capture_write(self, access):
+        tone, word = access.capture_region
+        if word == capture.WORD_THRESHOLD:
+            self.thresholds[tone] = access.data & 0xFFFF
+        else:
+            self.enables[tone] = bool(access.data & 1)
+
+    def _capture_word(self, tone, word):
+        if word == capture.WORD_THRESHOLD:
+            return self.thresholds[tone]
+        if word == capture.WORD_ENABLE:
+            return int(self.enables[tone])
+        return self.capture.region_word(tone, word)
 
     def _discard(self, cycle, window):
         cleared, landed = self.loop.discard(window.tag())
@@ -195,6 +266,11 @@ class LoopRun:
                 continue
             low, high = self.completion[id(access)]
             self.certain[id(access)] = not any(first <= high and low <= last for first, last in self.changes)
+        for access in self.control.capture_accesses:
+            if access.write or id(access) not in self.reads:
+                continue
+            low, high = self.completion[id(access)]
+            self.certain[id(access)] = not any(first <= high and low <= last for first, last in self.capture_changes)
         for access in self.control.accesses:
             if access.deferred == "TRACK_STATUS":
                 self.reads[id(access)] = int(self.in_flight_at(access.cycle + 1)) << 1

@@ -3,10 +3,10 @@ import struct
 
 import numpy as np
 
-from . import datapath, track
-from .control import COUNTERS, Control
+from . import capture, datapath, track
+from .control import COUNTERS, READ_GUARD, Control
 from .fixed import cordic_lut, crc32, load_prototype
-from .loop_run import COUNTED, TRACK_LEAD, LoopRun, first_difference
+from .loop_run import CAPTURE_COUNTED, COUNTED, TRACK_LEAD, LoopRun, first_difference
 from .monitor import QualityMonitor, candidate_settings, observed_writes, open_frame_text
 from .noise import converter_noise, converter_plants, glitch_samples, tone_glitches
 
@@ -19,6 +19,8 @@ MAX_LOOP_RUNS = 400
 OUTPUT_LATE = 96
 # Monitor settings are taken as unknown for a frame from this many cycles before it can be read
 MONITOR_SLACK = 4
+# Event banks of the event store
+EVENT_BANKS = 3
 
 
 def demodulate(control, window, y_re, y_im, chunk=datapath.CHUNK):
@@ -101,6 +103,23 @@ def frame_beats(tones, tracked):
     return 3 + (3 * tones // 4 if tracked else 9 * tones // 16)
 
 
+def event_header(entry):
+    window = entry["window"]
+    return {"sequence": window.sequence, "epoch": window.epoch, "timestamp": 8 * (window.start + window.offset),
+            "length": window.length, "flags": entry["flags"], "sweep": window.sweep}
+
+
+def sends_events(entry):
+    """A window with capture on and an output select other than WINDOWS yields an event frame."""
+    state = entry.get("capture")
+    return bool(state and state["on"] and state["select"] != capture.WINDOWS)
+
+
+def suppressed(entry):
+    state = entry.get("capture")
+    return bool(state and state["on"] and state["select"] == capture.EVENTS)
+
+
 def clear_outcome(access):
     """Forget what an earlier run of the block made of a transfer."""
     access.error = 0
@@ -109,6 +128,7 @@ def clear_outcome(access):
     access.deferred = ""
     access.reason = ""
     access.region = None
+    access.capture_region = None
     access.active_bank = False
 
 
@@ -317,6 +337,10 @@ class BlockModel:
     def _build_frames(self):
         for entry in self.completed:
             entry["frame"] = self._frame(entry)
+            if sends_events(entry):
+                state = entry["capture"]
+                entry["event_frame"] = capture.event_frame_bytes(event_header(entry), state["events"], state["lost"],
+                                                                 state["vetoed"], state["triggers"], self.tones)
 
     def _frame(self, entry, monitor_flags=0):
         window = entry["window"]
@@ -386,42 +410,98 @@ class BlockModel:
         """Bracket the output path between an early and a late timing. A frame is sent or dropped for
         certain only when both agree. The early timing starts a frame as soon as it can be read and drops it
         when the next window finishes, the late one starts it 96 cycles later, writes one tone a cycle, and
-        drops it only 96 cycles after the next frame can be read."""
+        drops it only 96 cycles after the next frame can be read. Event frames follow the window frame of their
+        window and are dropped by the bank rule under each timing."""
         ready = self.ready if self.ready is not None else np.ones(self.cycles, dtype=bool)
         ready_cycles = np.nonzero(ready)[0]
         early = self._output(ready_cycles, late=False)
         late = self._output(ready_cycles, late=True)
-        for entry, (early_state, early_done), (late_state, late_done) in zip(self.completed, early, late):
-            if early_state == late_state == "sent" and min(early_done, late_done) >= 0 \
-                    and 2 * entry["end"] + 4000 <= self.cycles:
-                entry["output"] = "sent"
-            elif early_state == late_state == "dropped":
-                entry["output"] = "dropped"
-            else:
-                entry["output"] = "uncertain"
+        for number, entry in enumerate(self.completed):
+            entry["output"] = self._outcome(entry, early[("window", number)], late[("window", number)])
+            late_done = late[("window", number)][1]
             entry["monitor_by"] = late_done if late_done >= 0 else self.cycles
+            if ("events", number) in early:
+                entry["event_output"] = self._outcome(entry, early[("events", number)], late[("events", number)])
+                entry["event_timing"] = (early[("events", number)], late[("events", number)])
+
+    def _outcome(self, entry, early, late):
+        (early_state, early_done), (late_state, late_done) = early[:2], late[:2]
+        if early_state == late_state == "suppressed":
+            return "suppressed"
+        if early_state == late_state == "sent" and min(early_done, late_done) >= 0 \
+                and 2 * entry["end"] + 4000 <= self.cycles:
+            return "sent"
+        if early_state == late_state == "dropped":
+            return "dropped"
+        return "uncertain"
 
     def _output(self, ready_cycles, late):
-        results = []
+        """One timing of the output path. Returns (state, cycle, start, bank free) for every frame, keyed by kind
+        and window: the cycle of the last beat for a sent frame, of the dropping drain for a dropped event frame."""
+        results = {}
         free_at = 0
         entries = self.completed
         delay = OUTPUT_LATE if late else 0
+        banks = [number for number, entry in enumerate(entries) if sends_events(entry)]
+        bank_free = {}
+        decided = set()
         for number, entry in enumerate(entries):
-            beats = frame_beats(self.tones, entry["window"].track)
-            start = max(entry["request"] + 1 + delay, free_at)
-            if number + 1 < len(entries):
-                following = entries[number + 1]
-                deadline = following["request"] + 1 + delay if late else 2 * following["end"]
-                if start > deadline:
-                    results.append(("dropped", start))
+            ready = entry["request"] + 1 + delay
+
+            # Window frame
+            start = max(ready, free_at)
+            if suppressed(entry):
+                # The records still pass the monitor, which the late timing lets hold the output path.
+                done = start + self.tones + OUTPUT_LATE if late else start
+                free_at = done + 1 if late else free_at
+                results[("window", number)] = ("suppressed", done, start, None)
+            else:
+                dropped = False
+                if number + 1 < len(entries):
+                    following = entries[number + 1]
+                    deadline = following["request"] + 1 + delay if late else 2 * following["end"]
+                    dropped = start > deadline
+                if dropped:
+                    results[("window", number)] = ("dropped", start, start, None)
+                else:
+                    beats = frame_beats(self.tones, entry["window"].track)
+                    done = self._last_beat(ready_cycles, start, beats, self.tones + OUTPUT_LATE if late else beats)
+                    free_at = done + 1
+                    results[("window", number)] = ("sent", done if done < self.cycles else -1, start, None)
+            if not sends_events(entry):
+                continue
+
+            # Event frame, unless a later drain finds no free bank before it starts
+            start = max(ready, free_at)
+            beats = capture.event_frame_beats(len(entry["capture"]["events"]))
+            dropped_at = None
+            for later in banks:
+                if later <= number or later in decided:
                     continue
-            position = np.searchsorted(ready_cycles, start)
-            last = position + beats - 1
-            last_ready = int(ready_cycles[last]) if last < len(ready_cycles) else 1 << 60
-            done = max(last_ready, start + (self.tones + OUTPUT_LATE if late else beats))
+                cycle = entries[later]["drain"]
+                if cycle >= start:
+                    break
+                decided.add(later)
+                taken = sum(1 for other in banks if other < later
+                            and (other >= number or bank_free.get(other, 0) > cycle))
+                if taken >= EVENT_BANKS:
+                    dropped_at = cycle
+                    break
+            if dropped_at is not None:
+                results[("events", number)] = ("dropped", dropped_at, start, None)
+                continue
+            done = self._last_beat(ready_cycles, start, beats, beats + OUTPUT_LATE if late else beats)
             free_at = done + 1
-            results.append(("sent", done if done < self.cycles else -1))
+            bank_free[number] = start + beats + (OUTPUT_LATE if late else 0)
+            results[("events", number)] = ("sent", done if done < self.cycles else -1, start, bank_free[number])
         return results
+
+    @staticmethod
+    def _last_beat(ready_cycles, start, beats, least):
+        position = np.searchsorted(ready_cycles, start)
+        last = position + beats - 1
+        last_ready = int(ready_cycles[last]) if last < len(ready_cycles) else 1 << 60
+        return max(last_ready, start + least)
 
     # Run the monitor over the frames that reach it
     def _monitor(self):
@@ -439,6 +519,7 @@ class BlockModel:
             low = entry["request"] + 1 - MONITOR_SLACK
             high = entry["monitor_by"]
             flags = entry["flags"] | (entry["saturated"].astype(np.int64) << 3) | (entry["retune"].astype(np.int64) << 7)
+            pulse = entry.get("pulse")
 
             # Leave the records to the run from the first frame that an observed write may reach
             if observed:
@@ -449,10 +530,11 @@ class BlockModel:
                     if window.track:
                         raise ValueError(f"frame {window.sequence} has record format 1, whose records the model "
                                          f"cannot leave open for an observed monitor write")
-                    entry["frame_text"] = open_frame_text(entry["frame"], flags, candidates)
+                    entry["frame_text"] = open_frame_text(entry["frame"], flags, candidates, pulse)
                     continue
             settings = monitor_settings(self.control.monitor_changes, low, high, window.sequence)
-            values_i, values_q, merged, events = quality.frame(window.epoch, entry["i"], entry["q"], flags, settings)
+            values_i, values_q, merged, events = quality.frame(window.epoch, entry["i"], entry["q"], flags, settings,
+                                                               pulse)
             if settings.enable and unknown_after is not None:
                 entry["output"] = "uncertain"
                 entry["unpredictable"] = True
@@ -488,8 +570,9 @@ class BlockModel:
         for low, _, count in self.glitch_spans:
             events["GLITCHES"] += [(low, low)] * count
         events["TRACK_LANDINGS"] = [(pps.cycle_of(g),) * 2 for g in control.track_landings]
-        for name in COUNTED:
+        for name in COUNTED + CAPTURE_COUNTED:
             events[name] = list(self.loop_run.events[name])
+        self._capture_counters(events)
 
         # Count a drop when the next window completes, and leave reads after an open outcome unchecked.
         self.drops_open_from = 1 << 62
@@ -506,6 +589,29 @@ class BlockModel:
                               for name, values in events.items()}
         self.counter_events = {name: spans[:, 0] for name, spans in self.counter_spans.items()}
 
+    def _capture_counters(self, events):
+        """Sent and vetoed events count as their frame is read from its bank, and a drop at the drain that finds
+        no free bank. A frame whose fate is open leaves those counters unchecked from its earliest start."""
+        self.capture_open_from = {name: 1 << 62 for name in ("CAPTURE_EVENTS", "CAPTURE_VETOED", "CAPTURE_DROPS")}
+        for entry in self.completed:
+            if "event_output" not in entry:
+                continue
+            state = entry["capture"]
+            (early_state, early_cycle, early_start, _), (late_state, late_cycle, late_start, late_free) = \
+                entry["event_timing"]
+            outcome = entry["event_output"]
+            if outcome == "dropped":
+                events["CAPTURE_DROPS"].append((min(early_cycle, late_cycle), max(early_cycle, late_cycle)))
+            elif early_state == late_state == "sent":
+                span = (early_start, late_free)
+                events["CAPTURE_EVENTS"] += [span] * len(state["events"])
+                events["CAPTURE_VETOED"] += [span] * state["vetoed"]
+            else:
+                first = min(early_start if early_state == "sent" else early_cycle,
+                            late_start if late_state == "sent" else late_cycle)
+                for name in self.capture_open_from:
+                    self.capture_open_from[name] = min(self.capture_open_from[name], first)
+
     def counter_value(self, name, cycle, guard=100):
         """Events counted by the read completing in cycle, and whether the value is certain."""
         spans = self.counter_spans.get(name, np.zeros((0, 2), dtype=np.int64))
@@ -520,6 +626,8 @@ class BlockModel:
         if name == "DROPS" and cycle + guard >= self.drops_open_from:
             certain = False
         if name == "GLITCHES" and cycle + guard >= self.monitor_open_from:
+            certain = False
+        if cycle + guard >= self.capture_open_from.get(name, 1 << 62):
             certain = False
         count = int(((first > start) & (last <= cycle)).sum())
         return min(count, 0xFFFFFFFF), certain
@@ -544,6 +652,17 @@ class BlockModel:
                 if not self.loop_run.certain[id(access)]:
                     access.mask = 0
                     access.reason = "the loop takes a window while the access may wait"
+            elif name == "CAPTURE_REGION":
+                access.read_data = self.loop_run.reads[id(access)]
+                if not self.loop_run.certain[id(access)]:
+                    access.mask = 0
+                    access.reason = "capture takes a window while the access may wait"
+            elif name == "CAPTURE_STATUS":
+                m = self.control.pps.index_of(access.cycle + 1)
+                access.read_data = self.control.capture_shown(m)
+                if any(abs(m - change) <= READ_GUARD for change in self.control.capture_status_changes()):
+                    access.mask = 0
+                    access.reason = "capture setting lands nearby"
             elif name == "TRACK_STATUS":
                 access.read_data |= self.loop_run.reads[id(access)]
                 if not self.loop_run.certain[id(access)]:

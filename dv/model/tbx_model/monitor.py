@@ -66,16 +66,16 @@ def candidate_settings(changes, low, high, sequence, observed):
     return candidates
 
 
-def open_frame_text(frame, flags, candidates):
+def open_frame_text(frame, flags, candidates, pulse=None):
     """Hex text of a frame whose monitor settings or state the model cannot know, with x for every digit
     that depends on them: the CRC, bits 4 to 7 of each usable record's flag byte, and its I and Q when a
-    candidate substitutes."""
+    candidate substitutes. Pulse records are not usable."""
     if not any(settings.enable for settings in candidates):
         return frame.hex()
     substitute = any(settings.enable and settings.substitute for settings in candidates)
     text = list(frame.hex())
     for tone, value in enumerate(flags):
-        if int(value) & UNUSABLE:
+        if int(value) & UNUSABLE or (pulse is not None and pulse[tone]):
             continue
         first = 2 * (RECORDS_OFFSET + RECORD_BYTES * tone)
         if substitute:
@@ -146,9 +146,9 @@ class QualityMonitor:
         self.epoch_valid = False
         self.reseeds = 0
 
-    def frame(self, epoch, values_i, values_q, flags, settings):
+    def frame(self, epoch, values_i, values_q, flags, settings, pulse=None):
         """Process one frame's records in tone order. Returns I, Q, the merged flag bytes and the
-        number of glitch events."""
+        number of glitch events. pulse marks the pulse records of capture, which count as retuned."""
         out_i = [int(value) for value in values_i]
         out_q = [int(value) for value in values_q]
         out_flags = [int(value) & ~MONITOR_BITS for value in flags]
@@ -166,8 +166,9 @@ class QualityMonitor:
 
         events = 0
         for tone in range(self.tones):
-            if out_flags[tone] & UNUSABLE:
-                if out_flags[tone] & RETUNE:
+            pulsed = pulse is not None and bool(pulse[tone])
+            if out_flags[tone] & UNUSABLE or pulsed:
+                if out_flags[tone] & RETUNE or pulsed:
                     self.state[tone].reseed = True
                 continue
             bits, substitute = self.record(self.state[tone], (out_i[tone], out_q[tone]), settings)

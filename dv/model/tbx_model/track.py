@@ -124,6 +124,11 @@ def error_of(value_i, value_q, eta_re, eta_im, scale):
     return sat(rnd(eta_re * zs_im + eta_im * zs_re, ERROR_SHIFT), ERROR_BITS)
 
 
+def measurement(value_i, value_q, parameters, scale, offset):
+    """m = 256 p + e of one record, the resonance position that capture follows."""
+    return BIN * offset + error_of(value_i, value_q, parameters.eta_re, parameters.eta_im, scale)
+
+
 def clamp(value, bound):
     """Estimate limited to [-256 B, 256 B], and whether the limit changed it."""
     limit = BIN * bound
@@ -226,9 +231,15 @@ class TrackingLoop:
         return cleared, landed
 
     def drain(self, values_i, values_q, saturated, win_flags, tag, after_land, mode, settings,
-              held_at_drain, held_at_request):
+              held_at_drain, held_at_request, pulse=None):
         """Take one completed window. held_at_drain and held_at_request say whether a host change or
-        the return to OFF is pending in cycles c_d and t_r."""
+        the return to OFF is pending in cycles c_d and t_r, and pulse marks the pulse records of capture."""
+        result = self.take(tag, after_land)
+        return self.measure(result, values_i, values_q, saturated, win_flags, tag, mode, settings, held_at_drain,
+                            held_at_request, pulse)
+
+    def take(self, tag, after_land):
+        """First half of a drain: clear, give each record its offset and retune bit, and land."""
         tones = self.tones
         result = Drained([0] * tones, [False] * tones, [False] * tones, [False] * tones, [False] * tones)
 
@@ -249,7 +260,14 @@ class TrackingLoop:
         if landing:
             self._land()
             result.landed = True
+        return result
 
+    def measure(self, result, values_i, values_q, saturated, win_flags, tag, mode, settings, held_at_drain,
+                held_at_request, pulse=None):
+        """Second half of a drain: measure, decide and ask for a pass. A pulse record is neither usable nor an
+        outlier."""
+        tones = self.tones
+        pulse = pulse if pulse is not None else [False] * tones
         measured = bool(tag.track) and mode == MODE_RUN and not held_at_drain
         result.measured = measured
         if not measured:
@@ -260,7 +278,7 @@ class TrackingLoop:
         for tone, state in enumerate(self.state):
             parameters = self.parameters[tone]
             flags = (win_flags & FLAG_WINDOW) | (FLAG_SATURATED if saturated[tone] else 0)
-            if not parameters.enable or flags & UNUSABLE or result.retune[tone]:
+            if not parameters.enable or flags & UNUSABLE or result.retune[tone] or pulse[tone]:
                 continue
             applied = result.offsets[tone]
             error = error_of(int(values_i[tone]), int(values_q[tone]), parameters.eta_re, parameters.eta_im,
