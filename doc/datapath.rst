@@ -451,7 +451,7 @@ At the finish of a completed window, when the finish carries a start, the demodu
 Drain
 ~~~~~
 
-The drain of a completed window now starts when its flags are final. With e the demodulator index of its finish, let c_d be the first cycle of channel sample e + 36. The dump registers hand tones 2k and 2k + 1 to ``tbx_track`` in cycle c_d + k, for k = 0 to T/2 - 1, together with the window's flags (bits 0 to 2, final), its tags and its after-land bit. ``tbx_track`` writes each pair into the result buffer with its I, Q, saturation flag, offset and retune bit. The dump registers are not overwritten before the next finish, at least N channel samples later.
+The drain of a completed window now starts when its flags are final. With e the demodulator index of its finish, let c_d be the first cycle of channel sample e + 36. The dump registers hand tones 2k and 2k + 1 to ``tbx_track`` in cycle c_d + k, for k = 0 to T/2 - 1, together with the window's flags (bits 0 to 2, final), its tags and its after-land bit. ``tbx_track`` writes each pair into the result buffer with its I, Q, saturation flag, offset, retune bit and pulse bit (see Photon-pulse capture). The dump registers are not overwritten before the next finish, at least N channel samples later.
 
 The demodulators announce every drain in cycle c_d - 4, the first cycle of channel sample e + 34. The drain always starts exactly 4 cycles after its announcement. When a counter load leaves channel sample e + 34 or e + 35 one cycle long, c_d is therefore the second cycle of channel sample e + 36, and the flags are final one cycle before the drain starts. Every rule below that names c_d uses this cycle.
 

@@ -287,7 +287,7 @@ Every harness holds reset in the first cycle and releases it for good. The other
    * - ``tbx_pkt``
      - records 1 to 18 cycles after each take (the demodulators' 8 and the monitor's 10), T of them without a gap and with the header held, the format bit free or tied to 0 as the frame builder's table gives, the record offset free, ``frame_ready`` and ``tready`` free
    * - ``tbx_demod``
-     - window markers as the sequencer issues them (an abort only with a start, an end only in an open window, a descriptor for every start), windows of at least 64 channel samples, the drained pairs returned ``LAT_TRACK`` (4) cycles later, as the loop returns them, a take only of a waiting frame and only between frames
+     - window markers as the sequencer issues them (an abort only with a start, an end only in an open window, a descriptor for every start), windows of at least 64 channel samples, the drained pairs returned ``LAT_TRACK`` (11) cycles later, as the loop returns them, a take only of a waiting frame and only between frames
 
 The demodulator windows are far shorter than ``N_MIN``, so every legal length is covered. The data inputs of the demodulator are tied to zero because no property reads them. The descriptor FIFO carries a 2-bit tag and the first bit in place of a full descriptor, which it never looks into. The frame-store order check compares the low byte of each beat, because every bit takes the same path and the CRC in the top bits only slows the solver.
 
@@ -328,7 +328,7 @@ The proofs were brought up to the tracking loop as follows.
 - The frame builder's harness drives the record offset and the header's format bit and takes each frame's length from its format. The stream task ties the format to 0, and the other tasks leave it free.
 - The descriptor FIFO proof covers the new ``next`` output, which the demodulators read for the land tag of the window behind the head.
 - The register file's proofs cover the region hand-off, the tracking passes and their cancel, and the tracking page under a rejected write, as its table gives.
-- The result hand-off harness returns the drained pairs to the demodulator through a pass-through of ``LAT_TRACK`` (4) cycles, the latency of the loop as built.
+- The result hand-off harness returns the drained pairs to the demodulator through a pass-through of ``LAT_TRACK`` (11) cycles, the latency of the loop as built.
 - The sequencer harness leaves the new requests (``change_track``, ``change_off``, ``change_cancel`` and ``track_on_next``) free, and its four properties hold with them.
 - The tracking-change protocol has the proofs of the table above, in the change control, the sequencer and the loop.
 
@@ -369,7 +369,7 @@ Each protocol property was shown to fail on a copy of the RTL with one planted f
    * - ``tbx_stage``: the pass is one cycle longer (``PASS_CYCLES`` one more than T + ``STAGE_PIPE``)
      - ``tbx_regs pass`` fails ``pass_time`` at step 58
      - case ``track_mode_cycle``: ``a_pass_time`` fails. The register testbench stops earlier on its own check of the pass length.
-   * - ``tbx_track``: the write-back puts a_t into slot 1 whatever the select bit (``slot[1]`` tied to ``decided_14``)
+   * - ``tbx_track``: the write-back puts a_t into slot 1 whatever the select bit (``slot[1]`` tied to ``decided_16``)
      - ``tbx_track``: the induction step fails at ``applied_at_landing``. A landing followed by a write-back of the tone needs about 130 cycles, and the bounded check to 70 cycles passes.
      - unit ``track``: ``a_applied_at_landing`` fails
 
@@ -378,7 +378,7 @@ Not proved
 ----------
 
 - The stream properties of the frame builder (``frame_whole``, ``beat_owed``, ``frames_owed``, ``take_after_records`` and ``store_room``) are not proved for frames of record format 1. With the format free, the check to 45 cycles (task ``stream_any``) took 680 s, nearly three times the limit, although it passed. With the format tied to 0 it takes about 190 s. Frames of format 1 on the stream are checked in simulation by the checker ``tbx_pkt_sva`` in the unit testbench of ``tbx_pkt`` and in the two tracking cases of ``make formal-sva``.
-- The result hand-off proof takes the loop as a pass-through of ``LAT_TRACK`` cycles. That the loop returns every pair unchanged apart from its offset and retune bit is checked only in simulation, by the loop's own assertion.
+- The result hand-off proof takes the loop as a pass-through of ``LAT_TRACK`` cycles. That the loop returns every pair unchanged apart from its offset, retune bit and pulse bit is checked only in simulation, by the loop's own assertion.
 
 - The frame builder's framing, order and completion bound are proved only to the depths given, which cover the first frame or two after reset. The PDR and k-induction attempts did not converge within the time limit.
 - The result hand-off is proved only to 300 cycles, which hold the first window from its start to the end of its read and the finish of the second. A PDR run of the same harness proved every depth in 483 s, beyond the time limit.
