@@ -141,6 +141,17 @@ module tb_top;
     final_segment = 1'b1;
   end
 
+`ifndef TB_NO_RECORD_PROBE
+  // Hold the synchronized reset high for the first half nanosecond
+  // A random start can leave the synchronizer's output low already, and then no flop behind it
+  // would see a falling edge before the first clock edge. Silicon resets on the level, so the
+  // forced edge stands in for that.
+  initial begin
+    force dut.rst_sync_n = 1'b1;
+    #0.5 release dut.rst_sync_n;
+  end
+`endif
+
   // Drive PPS from pps.txt
   // Each line is <cycle> <width>. The pulses restart with the cycle count
   // after a reset, and pps is low while the block is in reset.
@@ -353,12 +364,12 @@ module tb_top;
     .write_setting    (dut.u_regs.track_page_ctl.write_setting),
     .setting_on       (dut.u_regs.track_page_ctl.setting_on),
     .settings_pending (dut.u_regs.change_rsp.settings_pending),
-    .write_valid      (dut.u_track.mark_q[14].valid),
+    .write_valid      (dut.u_track.mark_q[16].valid),
     .write_decided    (dut.u_track.window_q.decided),
     .max_step         (dut.u_track.window_q.cfg.step),
-    .applied          ({dut.u_track.applied_14[1], dut.u_track.applied_14[0]}),
-    .decided          ({dut.u_track.decided_14[1], dut.u_track.decided_14[0]}),
-    .estimate         ({dut.u_track.estimate_14[1], dut.u_track.estimate_14[0]})
+    .applied          ({dut.u_track.applied_16[1], dut.u_track.applied_16[0]}),
+    .decided          ({dut.u_track.decided_16[1], dut.u_track.decided_16[0]}),
+    .estimate         ({dut.u_track.estimate_16[1], dut.u_track.estimate_16[0]})
 `endif
   );
 
