@@ -47,17 +47,17 @@ Every piece is a module with its own file in ``dv/tb``. The pieces share the cyc
    * - ``tb_top.sv``
      - clock, reset, cycle numbering, the block, the pieces, a watchdog, port checks during reset, the DAC comparison, the logs of completed writes and monitor entries, and the closing report
    * - ``tb_apb.sv``
-     - replays ``apb.txt``, checks ``pslverr`` and the masked read data, then runs the closing transfers
+     - replays ``apb.txt``, checks ``pslverr``, the masked read data and the wait of capture region accesses, then runs the closing transfers
    * - ``tb_converter.sv``
      - drives ``adc_data`` and ``adc_ovr`` from the block's own DAC samples, ``converter.txt``, ``plant.txt`` and ``noise.hex``, and compares them with ``adc.txt``
    * - ``tb_axis_sink.sv``
-     - drives ``tready`` from ``ready.txt``, assembles frames and checks the AXI4-Stream rules
+     - drives ``tready`` from ``ready.txt``, assembles window and event frames and checks the AXI4-Stream rules
    * - ``tb_frame_check.sv``
-     - compares frames with the model and checks the four frame invariants
+     - compares window and event frames with the model and checks the frame invariants
    * - ``tb_latency.sv``
      - measures the output latency of every frame against ``windows.txt``
    * - ``tb_cover.sv``
-     - cover points on the ports, on received frames and on the tracking loop
+     - cover points on the ports, on received frames, on the tracking loop and on capture
    * - ``tb_pkg.sv``
      - text parsing, CRC-32, register offsets and the window record
    * - ``tb_chip.sv``, ``tb_two_chips.sv``
@@ -84,7 +84,9 @@ APB bus-functional model
 
 Each line of ``apb.txt`` is one transfer: ``<cycle> <W|R> <addr> <data> <pslverr> <mask>``, with address, data and mask in hex. The setup phase is driven in exactly the listed cycle and the access phase from the next cycle until ``pready``. A transfer that cannot start in its cycle, because the previous one is still waiting, stops the run with ``schedule overrun``. Two transfers therefore need at least 2 cycles between them, and more behind a table access that waits. An optional seventh column gives ``pstrb`` for a write (all ones when absent). Reads drive ``pstrb`` to zero, and ``pprot`` is random.
 
-After the last listed transfer, and no earlier than the run length, the bus-functional model adds six closing transfers 2 cycles apart. Because the case format has no strobe field, it reads ``HEADROOM``, writes it with ``pstrb`` 0x7 and expects ``pslverr``, reads ``HEADROOM`` again and expects the first value, and expects the ``ADDRESS`` bit in ``ERROR``. It then reads ``DROPS`` for the sequence check and checks ``CONFIG`` against the build. The counters themselves are checked by the reads that the generator appends to ``apb.txt``.
+After the last listed transfer, and no earlier than the run length, the bus-functional model adds six closing transfers 2 cycles apart. Because the case format has no strobe field, it reads ``HEADROOM``, writes it with ``pstrb`` 0x7 and expects ``pslverr``, reads ``HEADROOM`` again and expects the first value, and expects the ``ADDRESS`` bit in ``ERROR``. It then reads ``DROPS`` for the sequence check and checks ``CONFIG`` against the build. A case that writes ``CAPTURE_MODE`` also reads ``CAPTURE_DROPS`` after ``DROPS``, for the sequence check of the event frames. The counters themselves are checked by the reads that the generator appends to ``apb.txt``.
+
+An access to the per-tone capture region (0x4000 to 0x7FFF) fails the run when it waits more than T/2 + 32 cycles for ``pready``, the bound that the interface chapter gives. The wait is counted from the first cycle of the access phase.
 
 Converter model
 ~~~~~~~~~~~~~~~
@@ -157,28 +159,36 @@ Because the ADC port has no equivalent of the one-channel-sample loopback tap, a
 AXI4-Stream sink
 ~~~~~~~~~~~~~~~~
 
-The sink drives ``tready`` from ``ready.txt`` (one line per cycle, high after the end of the file). It checks that ``tkeep`` is all ones on every valid beat, that ``tlast`` marks exactly beat 2 + 9T/16 of a frame of record format 0 and beat 2 + 3T/4 of a frame of record format 1, with the format taken from byte 21 in beat 1, and that a beat waiting for ``tready`` keeps ``tvalid`` high with ``tdata``, ``tkeep`` and ``tlast`` unchanged. The last rule is also a concurrent assertion. The cycle of each frame's last beat is recorded.
+The sink drives ``tready`` from ``ready.txt`` (one line per cycle, high after the end of the file). It checks that ``tkeep`` is all ones on every valid beat, that ``tlast`` marks exactly beat 2 + 9T/16 of a frame of record format 0, beat 2 + 3T/4 of a frame of record format 1 and beat 2 + E of an event frame, and that a beat waiting for ``tready`` keeps ``tvalid`` high with ``tdata``, ``tkeep`` and ``tlast`` unchanged. The last rule is also a concurrent assertion. The kind of a frame is taken from byte 21 in beat 1 (0 or 1 for a window frame, 2 for an event frame), and E from bytes 24 to 25 in the same beat. An event frame with E above E_max (16 at 64 tones, 256 at 1,024) is a fault, and the sink then takes E_max. The cycle of each frame's last beat is recorded.
 
 Frame checks
 ~~~~~~~~~~~~
 
-Every received frame is written to ``received.txt`` in the layout of ``expected.txt``, which is what the noise-floor script reads. Then the frame checker tests:
+Every received frame is written to ``received.txt`` in the layout of ``expected.txt``, which is what the noise-floor script reads. Frames are of two kinds, told apart by byte 21: window frames (record format 0 or 1) and event frames (2). The model lists both kinds in ``expected.txt`` and ``maybe.txt``, one frame a line, and the checker keys them by kind and sequence number. It then tests:
 
-#. The CRC-32, recomputed bitwise over bytes 0 to 43 + 9T, or 43 + 12T in record format 1 (reflected polynomial 0xEDB88320, initial value and final XOR all ones).
-#. The tone count, the record format (0 or 1, matching the frame's length), the zero header and trailer bytes, and the flag bytes. Bits 0 to 2 of every tone's flag byte equal the window flags. In record format 0 bit 7 is clear everywhere. In record format 1 the byte after the flag byte is zero and the offset lies within 1,023 bins of zero.
-#. Sequence numbers increase and none repeats.
-#. The frame equals the line of ``expected.txt`` or ``maybe.txt`` with its sequence number, which must have the same record format. A mismatch prints the sequence number, the byte offsets and the expected and seen bytes.
+#. The CRC-32, recomputed bitwise over bytes 0 to 43 + 9T, 43 + 12T in record format 1, or 43 + 16E in an event frame (reflected polynomial 0xEDB88320, initial value and final XOR all ones).
+#. In a window frame, the tone count, the record format (0 or 1, matching the frame's length), the zero header and trailer bytes, and the flag bytes. Bits 0 to 2 of every tone's flag byte equal the window flags. In record format 0 bit 7 is clear everywhere. In record format 1 the byte after the flag byte is zero and the offset lies within 1,023 bins of zero.
+#. In an event frame, the tone count, the zero trailer and bits 3 to 7 of the flag byte, E plus the vetoed events at most E_max, lost events only when E plus the vetoed events is E_max, and no more triggers than tones. Bytes 0 to 23 other than byte 21 must equal those of the window frame of the same window when that frame arrived.
+#. In each event, a tone below T with bits 10 and 11 clear, tones in increasing order, a length n of at least 2 with the peak position below n, 1 <= peak <= area, and a trigger sequence number equal to the low 16 bits of S - n + 1, where S is the frame's window. No event carries the coincident bit in a frame that counts vetoed events, because the veto was then on and would have vetoed it.
+#. Sequence numbers of each kind increase and none repeats. Across the kinds, frames leave in window order, and the window frame of a window goes before its event frame.
+#. The frame equals the line of ``expected.txt`` or ``maybe.txt`` with its kind and sequence number, which must have the same length. A mismatch prints the sequence number, the byte offsets and the expected and seen bytes.
 #. N and epoch in the header equal the model's window in ``windows.txt``, which fixes the N samples per tone and their epoch.
-#. No frame lacks a window flag whose truth column in ``windows.txt`` is set (over-range, clip, reconfiguration).
+#. No frame of either kind lacks a window flag whose truth column in ``windows.txt`` is set (over-range, clip, reconfiguration).
+
+The trigger rule of item 4 holds because every completed window passes its records through capture, one record a tone, and because an epoch change clears capture. A pulse of n records that ends in window S therefore began in window S - n + 1.
 
 A digit ``x`` in an expected frame is not compared. The generator writes it only for a case that leaves the frame of a monitor write to the run (see Monitor settings while frames flow), and the checker then prints how many frames and digits it left open.
 
-A frame whose sequence number is not in either file, but is no higher than the last one there, fails as unexpected. Frames above that number are ignored. At the end every frame of ``expected.txt`` must have arrived, while a frame of ``maybe.txt`` may be missing. When ``DROPS`` is read, the number of sequence numbers missing below the highest one received must be no more than ``DROPS``, and ``DROPS`` may exceed it only by the windows of ``windows.txt`` above that highest number.
+A frame that is not in either file for its kind and sequence number, but whose sequence number is no higher than the last one of its kind there, fails as unexpected. Frames above that number are ignored. At the end every frame of ``expected.txt`` must have arrived, while a frame of ``maybe.txt`` may be missing.
+
+The drop counts are checked for each kind. The capture setting changes only at an epoch boundary, so an epoch whose event frames the model lists has capture on, and an epoch whose event frames it lists but none of whose window frames it lists has the output select EVENTS, which suppresses its window frames. When ``DROPS`` is read, the number of window frames missing below the highest one received, leaving out suppressed ones, must be no more than ``DROPS``, and ``DROPS`` may exceed it only by the windows of ``windows.txt`` above that highest number that can send a window frame. ``CAPTURE_DROPS`` is held in the same way to the event frames missing from the windows of epochs with capture on. An event frame received in a run that never reads ``CAPTURE_DROPS`` is a fault.
+
+The checker also counts the truncated, flagged, retuned and coincident events it receives. A case can require retuned events with ``retuned_events_min`` in its JSON file, which the checker reads like ``latency_limit``.
 
 Latency report
 ~~~~~~~~~~~~~~
 
-For each frame whose window is in ``windows.txt`` the report takes the last beat's cycle minus 2e (the demodulators' window end) and minus 2(s + N) (the generator's window end), and prints the worst of each with its frame. When a limit is set, the demodulator-side worst must not exceed it.
+For each window frame whose window is in ``windows.txt`` the report takes the last beat's cycle minus 2e (the demodulators' window end) and minus 2(s + N) (the generator's window end), and prints the worst of each with its frame. When a limit is set, the demodulator-side worst must not exceed it. Event frames are measured apart, from the demodulators' window end only, and their worst figure is printed on a line of its own. The limit does not apply to them.
 
 Reset in mid-traffic
 ~~~~~~~~~~~~~~~~~~~~
@@ -516,6 +526,57 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      -
    * - ``track_return_settings``
      - a held headroom write and the return to OFF landing at one start, with one epoch increment
+     -
+   * - ``capture_events_single``
+     - EVENTS mode in ADC mode: single pulses of -1 to -2.5 bins on six tones, each sent as one event after warm-up, with the other tones quiet and no window frame sent
+     -
+   * - ``capture_both_monitor``
+     - BOTH mode with the monitor at k = 5 and substitution: pulse records pass unchanged in the window frames and re-seed their tones, tone glitches on two other tones are flagged and substituted, and every window sends its window frame and then its event frame
+     - P4
+   * - ``capture_track_rest``
+     - the loop in RUN with two tones at rest and pulses of -2.5 and -3 bins, with an outlier limit of half a bin and a run count of 2. The same case with capture off gives 17 outliers, 8 re-acquisitions and 5 tracking landings in the model. With capture on the pulses give none of them
+     -
+   * - ``capture_across_landing_1024``
+     - at 1,024 tones, N = 1,024 and D = 255 a move lands at the third start after its decided window, so a pulse on the moved tone triggers in the window between, runs across the landing, skips its retuned records and sends an event with the retuned bit. The case requires one with ``retuned_events_min``
+     -
+   * - ``capture_track_d184_1024``
+     - at 1,024 tones, N = 1,024 and D = 184 with capture on in BOTH mode and the loop in RUN, every move lands two starts after its decided window, the last D at which it does, while pulses on two other tones are sent as events
+     - P2
+   * - ``capture_shower_early``, ``capture_shower_mid``, ``capture_shower_late``
+     - two showers of pulses on 12 tones at one arrival early, in the middle and late in a window, the first with the veto off (coincident events sent) and the second with the veto on (events vetoed and counted), and a lone pulse between them that is not coincident. In the late case the triggers of each shower split between two windows, neither of which alone exceeds C = 9
+     - P3
+   * - ``capture_emax_lost``
+     - 22 tones end the same pulse in one window, so the events beyond E_max = 16 in tone order are lost and counted in the frame and in ``CAPTURE_LOST``
+     -
+   * - ``capture_stall_drops``
+     - BOTH and then EVENTS mode with pulse trains on 22 tones, under 70% random ``tready`` held low for one, two and three window periods at different phases. Window frames and an event frame are dropped whole and counted, and every frame sent is exact
+     - P1
+   * - ``capture_step_truncate``
+     - a lasting step of the resonance by 1.5 bins down with a maximum length of 6: the pulse is cut and counted, the tone warms up on the new level and triggers no more
+     -
+   * - ``capture_epoch_abort``
+     - long pulses in progress at a settings landing, a restart and a PPS start, each counted in ``CAPTURE_ABORTED`` without an event, and the tones warm up again
+     -
+   * - ``capture_output_switch``
+     - the output select switched from WINDOWS to BOTH to EVENTS to WINDOWS and capture turned OFF while frames flow under 60% random ``tready``. Each write lands at a start with a new epoch, ``CAPTURE_STATUS`` follows it, the window frames of the EVENTS epoch are suppressed without counting in ``DROPS``, and the pulses in progress at each landing are aborted
+     -
+   * - ``capture_flagged``
+     - over-range from ADC overloads inside pulses sets the events' flagged bit without ending them. Headroom 0 written while a pulse runs lands with a new epoch and clips, and the pulse is aborted, because a clip flag always comes with the epoch of a settings landing
+     -
+   * - ``capture_rejects``
+     - the capture page and region from reset: reset values, L = 1, OFF with BOTH or EVENTS, output select 3 and G_b = 13 rejected and left unchanged, L = 2 and G_b = 12 accepted, the region at its first and last tone, one tone past it and at its end, writes of words 2 and 3, unmapped and misaligned offsets, and region accesses in the first cycle of, inside and just after a drain's busy span, each within T/2 + 32 cycles
+     - P3, P5
+   * - ``capture_settings_running``
+     - per-tone writes whose access starts one cycle before and in the first cycle of a drain's busy span, polarity, maximum length and coincidence writes completing in the cycle before and in the first cycle of a drain, each applying to the drain that the write rules give. The maximum length of 3 is written while one pulse has already run 5 records, which the next record then cuts
+     -
+   * - ``capture_reset_mid``
+     - a reset while a pulse runs and frames of both kinds flow, with the capture page, the region and a capture counter read from the first cycle after power-up and after the reset
+     -
+   * - ``output_latency_both_1024``
+     - the output-path target in BOTH mode: 1,024 tones, N = 1,024, D = 255, 50% random ``tready`` and about 60 events a window from the noise on 342 tones. No frame of either kind is lost and every window frame's last beat comes within 3,000 cycles, and the run prints the event frames' worst figure
+     - R8
+   * - ``capture_events_1024``
+     - EVENTS mode at 1,024 tones through six plants, with two events in one window in tone order
      -
 
 Every ``GLITCHES`` read in these cases is checked against the model, which counts one event for every flagged record of every frame that reaches the monitor. A dropped frame never reaches it. The model leaves a read unchecked when it falls within 100 cycles of the span in which a frame with glitches may pass the monitor. Monitor settings must be written where the model knows which frame they start at, and the generator stops when a write falls inside the span in which a frame's first record may enter the monitor, unless the write is marked as observed (below).
@@ -893,6 +954,35 @@ The tracking points follow the terms of Resonance tracking in the datapath chapt
 
 A tracking landing comes at most three channel samples after a cancel, so ``c_cancel_pass_done_landing_cut`` waits eight cycles for it. A restart on a window boundary carries the same markers as a boundary, so ``c_landing_restart`` counts it only when the start begins a new epoch and no settings land there. The PPS start is taken to be the first start after a counter load.
 
+The capture points read only the ports and the received frames, so a netlist run keeps them. An output select counts when a read of ``CAPTURE_STATUS`` shows it with capture on. The veto state is not in the frames, but a coincident event can be sent only while the veto is off, and events are counted as vetoed only while it is on.
+
+.. list-table:: Capture cover points
+   :header-rows: 1
+
+   * - Label
+     - Event
+     - Reached by
+   * - ``c_select_windows``, ``c_select_both``, ``c_select_events``
+     - ``CAPTURE_STATUS`` read with capture on and the output select WINDOWS, BOTH or EVENTS
+     - ``capture_output_switch``, also ``capture_both_monitor`` and ``capture_events_single``
+   * - ``c_events_none``, ``c_events_some``
+     - an event frame with E = 0, and with E > 0
+     - every capture case
+   * - ``c_events_lost``
+     - an event frame with lost events
+     - ``capture_emax_lost``
+   * - ``c_event_frame_dropped``
+     - a read of ``CAPTURE_DROPS`` that is not zero
+     - ``capture_stall_drops``
+   * - ``c_event_truncated``, ``c_event_flagged``
+     - an event with the truncated bit, with the flagged bit
+     - ``capture_step_truncate``, ``capture_settings_running``, ``capture_flagged``
+   * - ``c_event_coincident_sent``, ``c_event_vetoed``
+     - a coincident event sent with the veto off, an event frame with vetoed events
+     - ``capture_shower_early``, ``capture_shower_mid``, ``capture_shower_late``
+
+A retuned event has no cover point, because it needs a tracking pass that completes after the next window start, and that happens only at 1,024 tones, which ``make coverage`` does not build. At 64 tones a move lands at the second start after its decided window, so both windows after it carry the retune bit on the moved tone, which therefore cannot trigger before the landing, and a pulse record in the decided window is not used by the loop. ``capture_across_landing_1024`` requires the retuned event instead.
+
 Targets
 -------
 
@@ -908,6 +998,9 @@ Targets
    * - last beat within 3,000 cycles of the demodulators' window end at N = 1,024 and 50% random ready
      - ``output_latency_1024`` on the product build with ``latency_limit``, and every run prints the worst figure from both window ends
      - ``make product-case-output_latency_1024``, part of ``make test``
+   * - the same target in BOTH mode with about 60 events a window, no frame of either kind lost
+     - ``output_latency_both_1024`` with ``latency_limit`` and reads of ``DROPS`` and ``CAPTURE_DROPS``, and every run prints the event frames' worst figure apart
+     - ``make product-case-output_latency_both_1024``, part of ``make test``
    * - noise floor within 1.5 dB of the float64 chain
      - ``noise_floor`` writes ``received.txt``, which ``dv/model/noise_floor.py --frames`` scores
      - ``make noise-floor``, part of ``make test``
@@ -1038,19 +1131,159 @@ Here ``fa34b25`` is the commit of release 1.0. The draw added M199 to M210, and 
 
 Twelve of the thirteen new faults are caught. M201 widens the loop's estimate by one bit and survives its case, because the estimate is clamped to 256 times the bound, which needs 19 bits. It is proved equivalent to the design as described below. The thirteen rows were run with ``scripts/run_mutants.py --only``, and the counts of the older rows below are those of their last full run.
 
+Photon-pulse capture added the capture unit (``tbx_pulse`` with ``tbx_pulse_tone``) and the event store (``tbx_event``), and it added or changed fifteen other RTL files. Their rows follow the same rule, with release 1.1 (commit ``cd055d8``) as the revision of ``--since``, and every file was drawn on its own with the test of the unit that holds it. The three new files were drawn first, with three control and three datapath rows each:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 pulse=unit-pulse:rtl/tbx_pulse.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 pulse=unit-pulse:rtl/tbx_pulse.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 pulse=unit-pulse:rtl/tbx_pulse_tone.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 pulse=unit-pulse:rtl/tbx_pulse_tone.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 event=unit-event:rtl/tbx_event.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 event=unit-event:rtl/tbx_event.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 1 pulse=unit-pulse:rtl/tbx_pulse_tone.sv
+
+The first six commands added M212 to M229. M222 selects two bits past the end of the area addend and did not compile, so it left the table for ``refused.tsv``, and the last command drew M230 in its place.
+
+The other files were drawn once their capture changes were in the tree, with up to three control and three datapath rows each. The changed lines of ``tbx_demod``, ``tbx_result_buf`` and ``tbx_time`` are copies and connections, which only the second list reaches, so their rows come from that list, as does the third row of ``tbx_change``:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 track=unit-track:rtl/tbx_track.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 track=unit-track:rtl/tbx_track.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 track=unit-track:rtl/tbx_track_tone.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 track=unit-track:rtl/tbx_track_tone.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --operators second --count 3 demod=unit-demod:rtl/tbx_demod.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --operators second --count 2 demod=unit-demod:rtl/tbx_result_buf.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 2 qmon=unit-qmon:rtl/tbx_qmon.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 1 qmon=unit-qmon:rtl/tbx_qmon.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 pkt=unit-pkt:rtl/tbx_pkt.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 pkt=unit-pkt:rtl/tbx_pkt.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 pkt=unit-pkt:rtl/tbx_pkt_fifo.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 pkt=unit-pkt:rtl/tbx_pkt_fifo.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 2 regs=unit-regs:rtl/tbx_regs.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 regs=unit-regs:rtl/tbx_regs.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 regs=unit-regs:rtl/tbx_capture_regs.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 regs=unit-regs:rtl/tbx_capture_regs.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 2 regs=unit-regs:rtl/tbx_settings.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 1 regs=unit-regs:rtl/tbx_settings.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --operators second --count 3 regs=unit-regs:rtl/tbx_time.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 2 regs=unit-regs:rtl/tbx_change.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --operators second --count 1 regs=unit-regs:rtl/tbx_change.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 regs=unit-regs:rtl/tbx_counters.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 regs=unit-regs:rtl/tbx_counters.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 1 pkt=unit-pkt:rtl/tbx_pkt.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --operators second --kind control --count 1 regs=unit-regs:rtl/tbx_regs.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 1 regs=unit-regs:rtl/tbx_counters.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 1 regs=unit-regs:rtl/tbx_counters.sv
+
+The first 23 commands added M231 to M288. Six of those faults did not compile. M253 trips the frame builder's check that an event frame fits the store, M263 and M264 reverse the tone selects of the register file's table and region, and M283, M286 and M287 select past the end of a counter step or sum. The next three commands drew their replacements, M289, M290 and M291. M291 did not compile either, and the last command replaced it. The drawer numbers a row one past the highest id in the table, so it named that row M291 again, and the row was renumbered M292 so that no id names two faults. The keyword rule finds no other control line of ``tbx_regs`` that the first list reaches, so M290 comes from the second list, and ``tbx_counters`` has no datapath line left, so it keeps one datapath row. M264 is the fault refused earlier as M195. Its refused line had not followed the register file's capture edits, so the refused lines were moved along with the edits since release 1.1, and the three whose text changed left ``refused.tsv``.
+
+``tbx_pkg`` and ``tbx_top`` have no row on their capture lines. The first list reaches one changed line in each, and the others are constants and connections for the second list. A package constant also reaches the expectations of the unit testbenches, so their rows need a top-level capture case as their test, as the tracking rows of both files run ``case-track_step_converge``.
+
+.. list-table:: Rows of the files changed since release 1.1
+   :header-rows: 1
+
+   * - File
+     - Control rows on changed lines
+     - Datapath rows on changed lines
+     - All rows
+   * - ``tbx_capture_regs``
+     - 3
+     - 3
+     - 6
+   * - ``tbx_change``
+     - 0
+     - 3
+     - 11
+   * - ``tbx_counters``
+     - 3
+     - 1
+     - 7
+   * - ``tbx_demod``
+     - 0
+     - 3
+     - 12
+   * - ``tbx_event``
+     - 3
+     - 3
+     - 6
+   * - ``tbx_pkg``
+     - 0
+     - 0
+     - 3
+   * - ``tbx_pkt``
+     - 3
+     - 3
+     - 10
+   * - ``tbx_pkt_fifo``
+     - 5
+     - 6
+     - 11
+   * - ``tbx_pulse``
+     - 3
+     - 3
+     - 6
+   * - ``tbx_pulse_tone``
+     - 3
+     - 3
+     - 6
+   * - ``tbx_qmon``
+     - 2
+     - 1
+     - 12
+   * - ``tbx_regs``
+     - 1
+     - 3
+     - 11
+   * - ``tbx_result_buf``
+     - 0
+     - 2
+     - 11
+   * - ``tbx_settings``
+     - 2
+     - 1
+     - 11
+   * - ``tbx_time``
+     - 0
+     - 3
+     - 17
+   * - ``tbx_top``
+     - 0
+     - 0
+     - 3
+   * - ``tbx_track``
+     - 3
+     - 3
+     - 9
+   * - ``tbx_track_tone``
+     - 3
+     - 3
+     - 9
+
+``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. ``tbx_result_buf`` has two drawable lines only. The table now holds 241 faults.
+
+Of the 73 capture rows, 62 are caught by their unit testbench. M229 is caught only by the event store's own assertion that the header counts settle by t_r, because the flag that it changes feeds nothing else. Eight survivors are proved equivalent as described below, and three survive:
+
+* M252 drops the reset of the frame builder's pending-records flag, which then never holds back a take. A take can differ only when a window frame is offered while the records of the one before are still passing, and no run of the frame builder testbench tells the two copies apart. Whether the demodulators' timing rules it out has not been proved.
+* M261 enables a frame-store RAM on a top-row write as well, and the top row's index wraps to RAM row 0 of the bank, so the write lands there too. It corrupts a beat only when the store holds more than 48 of its 51 beats at 64 tones (768 of 771 at 1,024 tones), and the frame builder testbench does not fill it that far. It needs a stall of the stream over a whole tracked frame.
+* M265 loads the held word 0 of a table entry on every completed access, so any access between the two words of a table write changes the entry that word 1 writes. The register testbench never puts an access between the two words.
+
+The capture rows were run with ``scripts/run_mutants.py --only``, three at a time, in 239 s of wall time and 692 s of CPU, about 9.5 s a row with the shared vectors of seven unit testbenches. ``make mutants`` grows by about that much, and the counts of the older rows below are those of their last full run, less the fourteen rows whose lines the capture changes removed.
+
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
 
    * - Outcome
      - Faults
    * - caught by its test
-     - 156
+     - 206
    * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
-     - 24 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M113, M115, M116, M119, M175, M176, M163, M164, M156, M201)
+     - 30 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M115, M119, M175, M176, M163, M164, M156, M201, M227, M228, M231, M234, M236, M237, M239, M272)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
    * - survived
-     - 0
+     - 3 (M252, M261, M265)
 
 ``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, ``PROOF_JOBS`` at a time (3 by default) with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. On release 1.1 (commit ``b23c0ec``, whose RTL, macro models, table and proof configurations are those of the release) it proved all 24 in 80 minutes, three at a time on a machine shared with other jobs. The longest were M52 (42 minutes), M85 (34), M84 (28) and M105 (23). M04 is proved on the package's clamp function alone, for every argument, since both the front end and the analysis bank call it, and it takes seconds. The run takes too long for CI, so it runs before a release. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
 
@@ -1063,6 +1296,8 @@ The survivors of the last draw change a reset value, drop bits in an assignment 
 * M201 is proved on the tone estimator alone, in a wrapper with 20-bit estimate ports. That ``tbx_track`` stores the estimate in its state word, reads it back only with the word's valid bit and gives it to the host sign-extended rests on reading the code, and so does the state word taking the same memory shape at both widths in both builds.
 
 Each miter of release 1.0 was run on a copy with a real fault and does not pass there: M62 fails with a take flag that never grants, M84 and M85 fail their induction step with a run flag held high and an inverted group match. The group match has since been dropped, and M85 fails its induction step with the group staging flag taken one cycle early. The eqy configurations of M68, M94, M103 and M105 fail on a copy with a real fault in the same line or unit (for M105, a read decode that never answers a read). M106 uses the configuration of M94. The configuration of M201 fails on a copy that also clamps a low target to the positive bound.
+
+The capture survivors are proved by eqy. M227 and M228 share one configuration of the event store, and M231, M234 and M236 one of the tracking unit. Each reads both builds in one wrapper, an instance of each, and reads the banks that are macros as black boxes in both copies, so the proof compares what the copies write to the macros but not what the macros hold. M237 and M239 use the configuration of M115, and the configuration of M272 binds the capture page in a wrapper as that of M119 binds the tracking page. The configurations of M237, M239 and M272 fail on a copy with a real fault in the same line (a reversed bound test for the first two, the hold-off slice moved up by one bit for M272). On the shared machine M227 and M228 took 28 minutes each, M234 and M236 21 minutes each, M272 2 minutes and M237 and M239 half a minute each.
 
 Continuous integration
 ----------------------

@@ -22,12 +22,17 @@ module tb_apb #(
   output logic        done,
   output logic        drops_valid,
   output logic [31:0] drops_value,
+  output logic        capture_drops_valid,
+  output logic [31:0] capture_drops_value,
   output int          errors,
   output int          transfers
 );
   import tb_pkg::*;
 
   localparam int WAIT_LIMIT = 20000;
+  localparam int CAPTURE_REGION_WAIT = TONES / 2 + 32;
+  localparam logic [15:0] CAPTURE_MODE = 16'h0280;
+  localparam logic [15:0] CAPTURE_DROPS = 16'h02BC;
 
   typedef struct {
     int          when;
@@ -38,6 +43,7 @@ module tb_apb #(
     logic [31:0] mask;
     logic [3:0]  strobe;
     bit          capture_drops;
+    bit          capture_event_drops;
     bit          keep;
     bit          same_as_kept;
     string       label;
@@ -53,6 +59,7 @@ module tb_apb #(
   int        final_position;
   int        wait_cycles;
   logic [31:0] kept;
+  bit          capture_used = 1'b0;
 
   // Load the schedule and the closing reads
   initial begin
@@ -81,9 +88,11 @@ module tb_apb #(
       entry.mask = 32'(parse_hex(words[5]));
       entry.strobe = (words.size() > 6) ? 4'(parse_hex(words[6])) : 4'hF;
       entry.capture_drops = 0;
+      entry.capture_event_drops = 0;
       entry.keep = 0;
       entry.same_as_kept = 0;
       entry.label = $sformatf("apb.txt:%0d", line_number);
+      if (entry.write && entry.address == CAPTURE_MODE) capture_used = 1;
       if (schedule.size() > 0 && entry.when <= schedule[$].when)
         $fatal(1, "tb_apb: apb.txt line %0d: cycle %0d not after the previous one", line_number, entry.when);
       schedule.push_back(entry);
@@ -113,6 +122,7 @@ module tb_apb #(
         entry.mask = 32'hFFFF_FFFF;
         entry.strobe = 4'h0;
         entry.capture_drops = 0;
+        entry.capture_event_drops = 0;
         entry.keep = 0;
         entry.same_as_kept = 0;
         entry.label = $sformatf("counters.txt:%0d %s", line_number, words[0]);
@@ -124,11 +134,14 @@ module tb_apb #(
     // Write with a partial strobe, then read DROPS and CONFIG
     // The case format has no strobe field, so the rejected partial write is
     // checked here. HEADROOM must keep its value and ERROR must show ADDRESS.
+    // A case that writes CAPTURE_MODE also reads CAPTURE_DROPS for the check
+    // of the event frames' sequence.
     begin
       transfer_t entry;
       entry.when = -1;
       entry.error = 0;
       entry.capture_drops = 0;
+      entry.capture_event_drops = 0;
       entry.keep = 0;
       entry.same_as_kept = 0;
 
@@ -170,6 +183,15 @@ module tb_apb #(
       entry.capture_drops = 1;
       entry.label = "closing read of DROPS";
       final_reads.push_back(entry);
+
+      if (capture_used) begin
+        entry.address = CAPTURE_DROPS;
+        entry.capture_drops = 0;
+        entry.capture_event_drops = 1;
+        entry.label = "closing read of CAPTURE_DROPS";
+        final_reads.push_back(entry);
+        entry.capture_event_drops = 0;
+      end
 
       entry.address = 16'h0004;
       entry.data = 32'h0810_0000 | 32'(TONES);
@@ -223,6 +245,11 @@ module tb_apb #(
       $display("ERROR tb_apb: %s read 0x%04h in cycle %0d: data 0x%08h, expected 0x%08h under mask 0x%08h",
                entry.label, entry.address, cycle, prdata, entry.data, entry.mask);
     end
+    if (entry.address >= 16'h4000 && entry.address < 16'h8000 && wait_cycles > CAPTURE_REGION_WAIT) begin
+      errors++;
+      $display("ERROR tb_apb: %s %s 0x%04h in cycle %0d waited %0d cycles, the capture region waits at most %0d",
+               entry.label, entry.write ? "write" : "read", entry.address, cycle, wait_cycles, CAPTURE_REGION_WAIT);
+    end
     if (entry.keep) kept <= prdata;
     if (entry.same_as_kept && prdata !== kept) begin
       errors++;
@@ -232,6 +259,10 @@ module tb_apb #(
     if (entry.capture_drops) begin
       drops_value <= prdata;
       drops_valid <= 1'b1;
+    end
+    if (entry.capture_event_drops) begin
+      capture_drops_value <= prdata;
+      capture_drops_valid <= 1'b1;
     end
   endtask
 
@@ -250,6 +281,7 @@ module tb_apb #(
       final_position <= 0;
       done <= 1'b0;
       drops_valid <= 1'b0;
+      capture_drops_valid <= 1'b0;
       wait_cycles <= 0;
     end else begin
       schedule_position = position;
@@ -303,6 +335,8 @@ module tb_apb #(
     done = 0;
     drops_valid = 0;
     drops_value = 0;
+    capture_drops_valid = 0;
+    capture_drops_value = 0;
     phase = IDLE;
   end
 

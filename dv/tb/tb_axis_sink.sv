@@ -25,6 +25,7 @@ module tb_axis_sink #(
 
   localparam int PLAIN_BEATS = 3 + 9 * TONES / 16;
   localparam int TRACKED_BEATS = 3 + 3 * TONES / 4;
+  localparam int EVENT_LIMIT = event_limit(TONES);
 
   bit           ready[$];
   int           beat;
@@ -47,9 +48,11 @@ module tb_axis_sink #(
       end
       $fclose(fd);
     end
-    $display("tb_axis_sink: %0d cycles of ready pattern, %0d or %0d beats a frame", ready.size(), PLAIN_BEATS,
-             TRACKED_BEATS);
-    if (BEATS < TRACKED_BEATS) $fatal(1, "tb_axis_sink: room for %0d beats, a frame can have %0d", BEATS, TRACKED_BEATS);
+    $display("tb_axis_sink: %0d cycles of ready pattern, %0d or %0d beats a window frame, 3 to %0d an event frame",
+             ready.size(), PLAIN_BEATS, TRACKED_BEATS, 3 + EVENT_LIMIT);
+    if (BEATS < TRACKED_BEATS || BEATS < 3 + EVENT_LIMIT)
+      $fatal(1, "tb_axis_sink: room for %0d beats, a frame can have %0d", BEATS,
+             (TRACKED_BEATS > 3 + EVENT_LIMIT) ? TRACKED_BEATS : 3 + EVENT_LIMIT);
   end
 
   // Report a protocol fault
@@ -87,14 +90,25 @@ module tb_axis_sink #(
       end
 
       // Collect an accepted beat
-      // Byte 21, in beat 1, gives the record format and so the frame's length.
+      // Byte 21, in beat 1, gives the frame's kind and so its length. An event
+      // frame has 3 + E beats with E in bytes 24 to 25, also in beat 1, and a
+      // count above the limit is cut to it to keep the frame in the buffer.
       if (axis_tvalid === 1'b1 && axis_tready === 1'b1) begin
         int beats_now;
+        int events;
         beats_now = length;
         if (beat == 1) begin
           case (axis_tdata[8 * 5 +: 8])
-            8'd0: beats_now = PLAIN_BEATS;
-            8'd1: beats_now = TRACKED_BEATS;
+            8'(FORMAT_PLAIN): beats_now = PLAIN_BEATS;
+            8'(FORMAT_TRACKED): beats_now = TRACKED_BEATS;
+            8'(FORMAT_EVENTS): begin
+              events = int'(axis_tdata[8 * 8 +: 16]);
+              if (events > EVENT_LIMIT) begin
+                fault($sformatf("event frame with %0d events, a window holds %0d", events, EVENT_LIMIT));
+                events = EVENT_LIMIT;
+              end
+              beats_now = 3 + events;
+            end
             default: begin
               fault($sformatf("record format %0d in byte 21", axis_tdata[8 * 5 +: 8]));
               beats_now = PLAIN_BEATS;

@@ -2,19 +2,25 @@
 
 module tb_cover
   import tbx_pkg::*;
-(
-  input logic       clk,
-  input logic       active,
-  input logic       psel,
-  input logic       penable,
-  input logic       pready,
-  input logic       pslverr,
-  input logic [3:0] adc_ovr,
-  input logic       axis_tvalid,
-  input logic       axis_tready,
-  input logic       axis_tlast,
-  input logic       frame_strobe,
-  input logic [7:0] frame_flags,
+#(
+  parameter int TONES = 64,
+  parameter int BEATS = 3 + 3 * TONES / 4
+) (
+  input logic        clk,
+  input logic        active,
+  input logic        psel,
+  input logic        penable,
+  input logic        pwrite,
+  input logic [15:0] paddr,
+  input logic [31:0] prdata,
+  input logic        pready,
+  input logic        pslverr,
+  input logic [3:0]  adc_ovr,
+  input logic        axis_tvalid,
+  input logic        axis_tready,
+  input logic        axis_tlast,
+  input logic        frame_strobe,
+  input logic [7:0]  frame_bytes[16 * BEATS],
 
   // Tracking loop, read inside the DUT
   input drain_pair_t    drain,
@@ -46,6 +52,20 @@ module tb_cover
   localparam int unsigned BIN_SHIFT = 8;
   localparam int unsigned NEAREST_BITS = TRACK_ESTIMATE_BITS - BIN_SHIFT + 1;
   localparam int unsigned DISTANCE_BITS = NEAREST_BITS + 2;
+  localparam int EVENT_LIMIT = tb_pkg::event_limit(TONES);
+  localparam logic [15:0] CAPTURE_STATUS = 16'h0284;
+  localparam logic [15:0] CAPTURE_DROPS = 16'h02BC;
+  localparam logic [7:0] EVENT_FORMAT = 8'd2;
+
+  logic [7:0]  frame_flags;
+  logic        read_done;
+  logic        event_frame;
+  logic [15:0] event_count;
+  logic [15:0] lost_count;
+  logic [15:0] vetoed_count;
+  logic        any_truncated;
+  logic        any_flagged;
+  logic        any_coincident;
 
   logic       clear_taken;
   logic       start_alone;
@@ -87,6 +107,29 @@ module tb_cover
     assign distance = DISTANCE_BITS'(nearest) - DISTANCE_BITS'($signed(applied[lane]));
     assign step_limited[lane] = (decided[lane] != applied[lane])
         && ((distance > step_limit) || (distance < -step_limit));
+  end
+
+  // Take the received frame's header
+  assign frame_flags = frame_bytes[20];
+  assign event_frame = frame_strobe && frame_bytes[21] == EVENT_FORMAT;
+  assign event_count = {frame_bytes[25], frame_bytes[24]};
+  assign lost_count = {frame_bytes[27], frame_bytes[26]};
+  assign vetoed_count = {frame_bytes[29], frame_bytes[28]};
+  assign read_done = psel && penable && pready && !pwrite && !pslverr;
+
+  // Gather the bits of the frame's events
+  // Bits 12, 13 and 15 of an event's first word are bits 4, 5 and 7 of its second byte.
+  always_comb begin
+    any_truncated = 1'b0;
+    any_flagged = 1'b0;
+    any_coincident = 1'b0;
+    for (int k = 0; k < EVENT_LIMIT; k++) begin
+      if (k < int'(event_count)) begin
+        any_truncated |= frame_bytes[32 + 16 * k + 1][4];
+        any_flagged |= frame_bytes[32 + 16 * k + 1][5];
+        any_coincident |= frame_bytes[32 + 16 * k + 1][7];
+      end
+    end
   end
 
   default clocking @(posedge clk); endclocking
@@ -151,5 +194,25 @@ module tb_cover
   // Clearing
   c_clear_after_landing: cover property (clear_taken && moved);
   c_clear_ends_lockout: cover property (clear_taken && track_status.lockout);
+
+  // Capture output select
+  // CAPTURE_STATUS shows capture on and the select of the windows now starting.
+  c_select_windows: cover property (read_done && paddr == CAPTURE_STATUS && prdata[0] && prdata[5:4] == 2'd0);
+  c_select_both: cover property (read_done && paddr == CAPTURE_STATUS && prdata[0] && prdata[5:4] == 2'd1);
+  c_select_events: cover property (read_done && paddr == CAPTURE_STATUS && prdata[0] && prdata[5:4] == 2'd2);
+
+  // Event frames
+  c_events_none: cover property (event_frame && event_count == 16'd0);
+  c_events_some: cover property (event_frame && event_count != 16'd0);
+  c_events_lost: cover property (event_frame && lost_count != 16'd0);
+  c_event_frame_dropped: cover property (read_done && paddr == CAPTURE_DROPS && prdata != 32'd0);
+
+  // Event bits
+  // A coincident event is sent only while the veto is off, and the vetoed count is zero then. A
+  // retuned event needs 1,024 tones, so capture_across_landing_1024 requires one instead.
+  c_event_truncated: cover property (event_frame && any_truncated);
+  c_event_flagged: cover property (event_frame && any_flagged);
+  c_event_coincident_sent: cover property (event_frame && any_coincident);
+  c_event_vetoed: cover property (event_frame && vetoed_count != 16'd0);
 
 endmodule

@@ -13,6 +13,8 @@ module tb_frame_check #(
   input  logic [7:0] frame_bytes[16 * BEATS],
   input  logic       drops_valid,
   input  logic [31:0] drops_value,
+  input  logic       capture_drops_valid = 1'b0,
+  input  logic [31:0] capture_drops_value = 32'h0,
   input  logic       finish,
   output logic       final_done,
   output int         errors
@@ -21,26 +23,60 @@ module tb_frame_check #(
 
   localparam int PLAIN_BYTES = 16 * (3 + 9 * TONES / 16);
   localparam int TRACKED_BYTES = 16 * (3 + 3 * TONES / 4);
+  localparam int EVENT_LIMIT = event_limit(TONES);
   localparam int OFFSET_LIMIT = 1023;
   localparam int MISMATCH_PRINTS = 8;
+  localparam int HEADER_BYTES = 24;
+
+  // Frame kinds
+  // Expected and received frames are keyed by 2 x sequence number + kind, so
+  // a window frame and the event frame of the same window sort in the order
+  // in which they must leave.
+  localparam int WINDOW_FRAME = 0;
+  localparam int EVENT_FRAME = 1;
+  localparam int KINDS = 2;
 
   string   expected[longint];
   string   optional[longint];
   window_t windows[longint];
   bit      have_windows;
-  longint  last_expected;
+  longint  last_expected[KINDS];
   bit      received[longint];
-  longint  highest;
-  longint  previous;
-  int      matched;
-  int      ignored;
+  int      received_count[KINDS];
+  logic [8 * HEADER_BYTES - 1:0] window_headers[longint];
+  int      listed_kinds[longint];
+  longint  highest[KINDS];
+  longint  previous[KINDS];
+  longint  previous_key;
+  int      matched[KINDS];
+  int      ignored[KINDS];
   int      open_frames;
   int      open_digits;
   int      tracked_frames;
+  int      events_seen;
+  int      event_bits_seen[4];
+  longint  retuned_minimum;
   bit      drops_checked;
+  bit      capture_drops_checked;
   int      capture;
 
-  // Load one file of frames, keyed by sequence number
+  function automatic longint frame_key(longint sequence_number, int kind);
+    return 2 * sequence_number + longint'(kind);
+  endfunction
+
+  function automatic string kind_name(int kind);
+    return (kind == EVENT_FRAME) ? "event frame" : "frame";
+  endfunction
+
+  // Read a little-endian field of an expected frame's text
+  function automatic longint unsigned text_field(string text, int offset, int size);
+    longint unsigned value = 0;
+    for (int i = size - 1; i >= 0; i--)
+      value = (value << 8) | longint'(parse_hex(text.substr(2 * (offset + i), 2 * (offset + i) + 1)));
+    return value;
+  endfunction
+
+  // Load one file of frames, keyed by kind and sequence number
   function automatic void load_frames(string path, bit required, ref string frames[longint]);
     string line;
     string words[$];
@@ -56,27 +92,62 @@ module tb_frame_check #(
     while ($fgets(line, fd) > 0) begin
       longint sequence_number;
       string  text;
+      int     kind;
       line_number++;
       if (blank_line(line)) continue;
       split_words(line, words);
       text = words[words.size() - 1];
-      if (text.len() != 2 * PLAIN_BYTES && text.len() != 2 * TRACKED_BYTES)
-        $fatal(1, "tb_frame_check: %s line %0d holds %0d hex digits, a %0d-tone frame has %0d or %0d",
-               path, line_number, text.len(), TONES, 2 * PLAIN_BYTES, 2 * TRACKED_BYTES);
-      if (text.substr(42, 43) != ((text.len() == 2 * TRACKED_BYTES) ? "01" : "00"))
-        $fatal(1, "tb_frame_check: %s line %0d has record format %s in a frame of %0d bytes",
-               path, line_number, text.substr(42, 43), text.len() / 2);
-      if (words.size() > 1) begin
-        sequence_number = parse_int(words[0]);
+      kind = (text.len() >= 2 * 32 && text.substr(42, 43) == "02") ? EVENT_FRAME : WINDOW_FRAME;
+
+      // Check the length against the kind in byte 21
+      if (kind == EVENT_FRAME) begin
+        int events = int'(text_field(text, 24, 2));
+        if (events > EVENT_LIMIT || text.len() != 2 * frame_size(FORMAT_EVENTS, events, TONES))
+          $fatal(1, "tb_frame_check: %s line %0d holds %0d hex digits, an event frame with %0d events has %0d",
+                 path, line_number, text.len(), events, 2 * frame_size(FORMAT_EVENTS, events, TONES));
       end else begin
-        sequence_number = 0;
-        for (int i = 3; i >= 0; i--)
-          sequence_number = (sequence_number << 8) | longint'(parse_hex(text.substr(2 * i, 2 * i + 1)));
+        if (text.len() != 2 * PLAIN_BYTES && text.len() != 2 * TRACKED_BYTES)
+          $fatal(1, "tb_frame_check: %s line %0d holds %0d hex digits, a %0d-tone frame has %0d or %0d",
+                 path, line_number, text.len(), TONES, 2 * PLAIN_BYTES, 2 * TRACKED_BYTES);
+        if (text.substr(42, 43) != ((text.len() == 2 * TRACKED_BYTES) ? "01" : "00"))
+          $fatal(1, "tb_frame_check: %s line %0d has record format %s in a frame of %0d bytes",
+                 path, line_number, text.substr(42, 43), text.len() / 2);
       end
-      frames[sequence_number] = text;
-      if (sequence_number > last_expected) last_expected = sequence_number;
+
+      if (words.size() > 1) sequence_number = parse_int(words[0]);
+      else sequence_number = longint'(text_field(text, 0, 4));
+      frames[frame_key(sequence_number, kind)] = text;
+      if (sequence_number > last_expected[kind]) last_expected[kind] = sequence_number;
     end
     $fclose(fd);
+  endfunction
+
+  // Note which kinds the model lists in each epoch
+  // The capture setting changes only at an epoch boundary. An epoch whose
+  // event frames are listed has capture on, and when none of its window
+  // frames is listed its output select is EVENTS and they are suppressed.
+  function automatic void list_kinds(ref string frames[longint]);
+    foreach (frames[key]) begin
+      longint sequence_number = key >>> 1;
+      longint epoch;
+      if (!windows.exists(sequence_number) || windows[sequence_number].epoch < 0) continue;
+      epoch = windows[sequence_number].epoch;
+      if (!listed_kinds.exists(epoch)) listed_kinds[epoch] = 0;
+      listed_kinds[epoch] = listed_kinds[epoch] | (1 << (key & 1));
+    end
+  endfunction
+
+  // Tell whether a window may send a frame of a kind
+  // Without an epoch the window frame may always be sent, and the event frame
+  // only when the model lists it.
+  function automatic bit may_send(longint sequence_number, int kind);
+    longint key = frame_key(sequence_number, kind);
+    int     kinds;
+    if (!windows.exists(sequence_number) || windows[sequence_number].epoch < 0)
+      return kind == WINDOW_FRAME || expected.exists(key) || optional.exists(key);
+    kinds = listed_kinds.exists(windows[sequence_number].epoch) ? listed_kinds[windows[sequence_number].epoch] : 0;
+    if (kind == EVENT_FRAME) return kinds[EVENT_FRAME];
+    return kinds != (1 << EVENT_FRAME);
   endfunction
 
   // Load expected frames and windows
@@ -84,10 +155,16 @@ module tb_frame_check #(
   // because the run ends near them. Each is compared if it arrives.
   initial begin
     automatic string dir = case_dir();
-    last_expected = -1;
+    int counts[KINDS];
+    int optional_counts[KINDS];
+    last_expected[WINDOW_FRAME] = -1;
+    last_expected[EVENT_FRAME] = -1;
+    retuned_minimum = json_int(case_json(), "retuned_events_min", 0);
     load_frames({dir, "/expected.txt"}, 1, expected);
     load_frames({dir, "/maybe.txt"}, 0, optional);
     have_windows = load_windows({dir, "/windows.txt"}, windows) >= 0;
+    list_kinds(expected);
+    list_kinds(optional);
 
     // Open the capture of received frames
     begin
@@ -96,8 +173,19 @@ module tb_frame_check #(
       capture = $fopen(path, "w");
       if (capture == 0) $display("tb_frame_check: cannot write %s, frames are not captured", path);
     end
+
+    // Report what the model lists
+    for (int kind = 0; kind < KINDS; kind++) begin
+      counts[kind] = 0;
+      optional_counts[kind] = 0;
+    end
+    foreach (expected[key]) counts[int'(key & 1)]++;
+    foreach (optional[key]) optional_counts[int'(key & 1)]++;
     $display("tb_frame_check: %0d expected and %0d optional frames up to sequence number %0d, %0d windows",
-             expected.num(), optional.num(), last_expected, windows.num());
+             counts[WINDOW_FRAME], optional_counts[WINDOW_FRAME], last_expected[WINDOW_FRAME], windows.num());
+    if (last_expected[EVENT_FRAME] >= 0)
+      $display("tb_frame_check: %0d expected and %0d optional event frames up to sequence number %0d, E_max %0d",
+               counts[EVENT_FRAME], optional_counts[EVENT_FRAME], last_expected[EVENT_FRAME], EVENT_LIMIT);
   end
 
   // Take one expected byte and the bits it fixes
@@ -134,74 +222,54 @@ module tb_frame_check #(
     return value;
   endfunction
 
-  // Check one received frame
-  // Record format 1 has 12-byte records: I, Q, the flag byte, a zero byte
-  // and the offset in force, which never exceeds the bound of 1,023 bins.
-  task automatic check_frame();
-    longint      sequence_number = longint'(field(0, 4));
-    longint      epoch = longint'(field(4, 4));
-    longint      length = longint'(field(16, 2));
-    longint      tone_count = longint'(field(18, 2));
-    logic [7:0]  flags = frame_bytes[20];
-    bit          tracked = frame_bytes[21] == 8'd1;
-    int          record = tracked ? 12 : 9;
-    int          size = tracked ? TRACKED_BYTES : PLAIN_BYTES;
-    int          crc_offset = size - 4;
-    logic [31:0] crc = 32'hFFFF_FFFF;
-    string       tag = $sformatf("frame %0d (last beat in cycle %0d)", sequence_number, frame_cycle);
-
-    // Capture the frame in the layout of expected.txt
+  // Capture the frame in the layout of expected.txt
+  task automatic capture_frame(longint sequence_number, int size);
     if (capture != 0 && final_segment) begin
       $fwrite(capture, "%0d ", sequence_number);
       for (int i = 0; i < size; i++) $fwrite(capture, "%02x", frame_bytes[i]);
       $fwrite(capture, "\n");
     end
+  endtask
 
-    // Recompute the CRC
+  // Recompute the CRC and check the beat count
+  task automatic check_crc(int size, string tag);
+    logic [31:0] crc = 32'hFFFF_FFFF;
     if (16 * frame_beats != size)
       fault($sformatf("%s: %0d beats with record format %0d in byte 21", tag, frame_beats, frame_bytes[21]));
-    for (int i = 0; i < crc_offset; i++) crc = crc32_byte(crc, frame_bytes[i]);
+    for (int i = 0; i < size - 4; i++) crc = crc32_byte(crc, frame_bytes[i]);
     crc = ~crc;
-    if (crc !== 32'(field(crc_offset, 4)))
-      fault($sformatf("%s: CRC 0x%08h in the frame, 0x%08h computed", tag, 32'(field(crc_offset, 4)), crc));
+    if (crc !== 32'(field(size - 4, 4)))
+      fault($sformatf("%s: CRC 0x%08h in the frame, 0x%08h computed", tag, 32'(field(size - 4, 4)), crc));
+  endtask
 
-    // Check the fixed fields
-    if (tone_count != longint'(TONES)) fault($sformatf("%s: tone count %0d, build has %0d", tag, tone_count, TONES));
-    if (flags[7:3] != 0 || frame_bytes[21] > 1 || field(24, 8) != 0)
-      fault($sformatf("%s: reserved header bits set", tag));
-    for (int tone = 0; tone < TONES; tone++) begin
-      int          base = 32 + record * tone;
-      logic [7:0]  tone_flags = frame_bytes[base + 8];
-      int          offset = int'($signed(16'(field(base + 10, 2))));
-      if ((!tracked && tone_flags[7] != 1'b0) || tone_flags[2:0] != flags[2:0])
-        fault($sformatf("%s: flag byte 0x%02h of tone %0d disagrees with window flags 0x%02h",
-                        tag, tone_flags, tone, flags));
-      if (tracked && (frame_bytes[base + 9] != 0 || offset > OFFSET_LIMIT || offset < -OFFSET_LIMIT))
-        fault($sformatf("%s: tone %0d has pad byte 0x%02h and offset %0d", tag, tone, frame_bytes[base + 9], offset));
+  // Check the order of both kinds
+  // Frames leave in window order, and a window's frame before its event frame.
+  task automatic check_order(longint sequence_number, int kind, string tag);
+    longint key = frame_key(sequence_number, kind);
+    if (received.exists(key)) begin
+      fault($sformatf("%s: sequence number received twice", tag));
+    end else if (previous[kind] >= 0 && sequence_number < previous[kind]) begin
+      fault($sformatf("%s: sequence number after %0d", tag, previous[kind]));
+    end else if (key < previous_key) begin
+      fault($sformatf("%s: leaves after the %s of window %0d", tag, kind_name(int'(previous_key & 1)),
+                      previous_key >>> 1));
     end
-    for (int i = 32 + record * TONES; i < crc_offset; i++)
-      if (frame_bytes[i] != 0) fault($sformatf("%s: trailer byte %0d is 0x%02h", tag, i, frame_bytes[i]));
-    if (tracked) tracked_frames++;
+    received[key] = 1;
+    received_count[kind]++;
+    previous[kind] = sequence_number;
+    if (key > previous_key) previous_key = key;
+    if (sequence_number > highest[kind]) highest[kind] = sequence_number;
+  endtask
 
-    // Check the order of sequence numbers
-    if (received.exists(sequence_number)) fault($sformatf("%s: sequence number received twice", tag));
-    else if (previous >= 0 && sequence_number < previous)
-      fault($sformatf("%s: sequence number after %0d", tag, previous));
-    received[sequence_number] = 1;
-    previous = sequence_number;
-    if (sequence_number > highest) highest = sequence_number;
-
-    if (sequence_number > last_expected) begin
-      ignored++;
-      return;
-    end
-
-    // Compare with the model bit for bit
-    if (!expected.exists(sequence_number) && !optional.exists(sequence_number)) begin
-      fault($sformatf("%s: unexpected frame, the model %s", tag,
-                      windows.exists(sequence_number) ? "drops it" : "has no such window"));
+  // Compare with the model bit for bit
+  task automatic compare_with_model(longint sequence_number, int kind, int size, string tag);
+    longint key = frame_key(sequence_number, kind);
+    if (!expected.exists(key) && !optional.exists(key)) begin
+      fault($sformatf("%s: unexpected %s, the model %s", tag, kind_name(kind),
+                      !windows.exists(sequence_number) ? "has no such window"
+                      : may_send(sequence_number, kind) ? "drops it" : "does not send it"));
     end else begin
-      string text = expected.exists(sequence_number) ? expected[sequence_number] : optional[sequence_number];
+      string text = expected.exists(key) ? expected[key] : optional[key];
       int    differences = 0;
       int    unchecked = 0;
       if (text.len() != 2 * size)
@@ -225,21 +293,173 @@ module tb_frame_check #(
         open_digits += unchecked;
       end
       if (differences > 0) fault($sformatf("%s: %0d bytes differ from the model", tag, differences));
-      else if (text.len() == 2 * size) matched++;
+      else if (text.len() == 2 * size) matched[kind]++;
+    end
+  endtask
+
+  // Check the window against the model's truth
+  task automatic check_window(longint sequence_number, string tag);
+    longint     epoch = longint'(field(4, 4));
+    longint     length = longint'(field(16, 2));
+    logic [7:0] flags = frame_bytes[20];
+    if (!have_windows) return;
+    if (!windows.exists(sequence_number)) begin
+      fault($sformatf("%s: no window in windows.txt", tag));
+    end else begin
+      window_t window = windows[sequence_number];
+      if (length != window.length || (window.epoch >= 0 && epoch != window.epoch))
+        fault($sformatf("%s: epoch %0d and N %0d, the window has epoch %0d and N %0d",
+                        tag, epoch, length, window.epoch, window.length));
+      if (window.over_range && !flags[0]) fault($sformatf("%s: overlaps an over-range sample, not flagged", tag));
+      if (window.clip && !flags[1]) fault($sformatf("%s: overlaps a clip, not flagged", tag));
+      if (window.reconfiguration && !flags[2]) fault($sformatf("%s: overlaps a reconfiguration, not flagged", tag));
+    end
+  endtask
+
+  // Check one received window frame
+  // Record format 1 has 12-byte records: I, Q, the flag byte, a zero byte
+  // and the offset in force, which never exceeds the bound of 1,023 bins.
+  task automatic check_window_frame();
+    longint      sequence_number = longint'(field(0, 4));
+    longint      tone_count = longint'(field(18, 2));
+    logic [7:0]  flags = frame_bytes[20];
+    bit          tracked = frame_bytes[21] == 8'd1;
+    int          record = tracked ? 12 : 9;
+    int          size = tracked ? TRACKED_BYTES : PLAIN_BYTES;
+    string       tag = $sformatf("frame %0d (last beat in cycle %0d)", sequence_number, frame_cycle);
+
+    capture_frame(sequence_number, size);
+    check_crc(size, tag);
+
+    // Check the fixed fields
+    if (tone_count != longint'(TONES)) fault($sformatf("%s: tone count %0d, build has %0d", tag, tone_count, TONES));
+    if (flags[7:3] != 0 || frame_bytes[21] > 1 || field(24, 8) != 0)
+      fault($sformatf("%s: reserved header bits set", tag));
+    for (int tone = 0; tone < TONES; tone++) begin
+      int          base = 32 + record * tone;
+      logic [7:0]  tone_flags = frame_bytes[base + 8];
+      int          offset = int'($signed(16'(field(base + 10, 2))));
+      if ((!tracked && tone_flags[7] != 1'b0) || tone_flags[2:0] != flags[2:0])
+        fault($sformatf("%s: flag byte 0x%02h of tone %0d disagrees with window flags 0x%02h",
+                        tag, tone_flags, tone, flags));
+      if (tracked && (frame_bytes[base + 9] != 0 || offset > OFFSET_LIMIT || offset < -OFFSET_LIMIT))
+        fault($sformatf("%s: tone %0d has pad byte 0x%02h and offset %0d", tag, tone, frame_bytes[base + 9], offset));
+    end
+    for (int i = 32 + record * TONES; i < size - 4; i++)
+      if (frame_bytes[i] != 0) fault($sformatf("%s: trailer byte %0d is 0x%02h", tag, i, frame_bytes[i]));
+    if (tracked) tracked_frames++;
+
+    // Keep the header for the window's event frame
+    begin
+      logic [8 * HEADER_BYTES - 1:0] header;
+      for (int i = 0; i < HEADER_BYTES; i++) header[8 * i +: 8] = frame_bytes[i];
+      window_headers[sequence_number] = header;
     end
 
-    // Check the window against the model's truth
-    if (have_windows) begin
-      if (!windows.exists(sequence_number)) begin
-        fault($sformatf("%s: no window in windows.txt", tag));
+    check_order(sequence_number, WINDOW_FRAME, tag);
+    if (sequence_number > last_expected[WINDOW_FRAME]) begin
+      ignored[WINDOW_FRAME]++;
+      return;
+    end
+    compare_with_model(sequence_number, WINDOW_FRAME, size, tag);
+    check_window(sequence_number, tag);
+  endtask
+
+  // Check the events of an event frame
+  // Every completed window passes its records through capture, so a pulse of
+  // n records that ends in window S was triggered in window S - n + 1. Events
+  // are held in tone order, one a tone at most. A sent coincident event shows
+  // that the veto was off for the window, so no event can then be vetoed.
+  task automatic check_events(longint sequence_number, int events, longint vetoed, string tag);
+    int previous_tone = -1;
+    for (int k = 0; k < events; k++) begin
+      int          base = 32 + EVENT_BYTES * k;
+      logic [15:0] word = 16'(field(base, 2));
+      int          tone = int'(word[9:0]);
+      longint      trigger = longint'(field(base + 2, 2));
+      int          length = int'(frame_bytes[base + 4]);
+      int          peak_position = int'(frame_bytes[base + 5]);
+      longint      peak = longint'(field(base + 6, 2));
+      longint      area = longint'(field(base + 8, 4));
+      string       name = $sformatf("%s: event %0d (tone %0d)", tag, k, tone);
+      events_seen++;
+      for (int b = 0; b < 4; b++) if (word[12 + b]) event_bits_seen[b]++;
+      if (tone >= TONES || word[11:10] != 2'b00)
+        fault($sformatf("%s: tone word 0x%04h", name, word));
+      if (tone <= previous_tone) fault($sformatf("%s: after tone %0d", name, previous_tone));
+      if (length < 2 || peak_position >= length)
+        fault($sformatf("%s: length %0d with the peak at record %0d", name, length, peak_position));
+      if (trigger != ((sequence_number - longint'(length) + 1) & 64'hFFFF))
+        fault($sformatf("%s: trigger window %0d for %0d records ending in window %0d", name, trigger, length,
+                        sequence_number));
+      if (peak == 0 || peak > area) fault($sformatf("%s: peak %0d and area %0d", name, peak, area));
+      if (word[15] && vetoed != 0)
+        fault($sformatf("%s: coincident and sent in a window with %0d vetoed events", name, vetoed));
+      previous_tone = tone;
+    end
+  endtask
+
+  // Check one received event frame
+  task automatic check_event_frame();
+    longint      sequence_number = longint'(field(0, 4));
+    longint      tone_count = longint'(field(18, 2));
+    logic [7:0]  flags = frame_bytes[20];
+    int          events = int'(field(24, 2));
+    longint      lost = longint'(field(26, 2));
+    longint      vetoed = longint'(field(28, 2));
+    longint      triggers = longint'(field(30, 2));
+    int          size;
+    string       tag = $sformatf("event frame %0d (last beat in cycle %0d)", sequence_number, frame_cycle);
+
+    // Cut a count above the limit, as the sink does
+    if (events > EVENT_LIMIT) begin
+      fault($sformatf("%s: %0d events, a window holds %0d", tag, events, EVENT_LIMIT));
+      events = EVENT_LIMIT;
+    end
+    size = frame_size(FORMAT_EVENTS, events, TONES);
+
+    capture_frame(sequence_number, size);
+    check_crc(size, tag);
+
+    // Check the header and the counts
+    if (tone_count != longint'(TONES)) fault($sformatf("%s: tone count %0d, build has %0d", tag, tone_count, TONES));
+    if (flags[7:3] != 0) fault($sformatf("%s: reserved header bits set", tag));
+    if (longint'(events) + vetoed > longint'(EVENT_LIMIT)
+        || (lost != 0 && longint'(events) + vetoed != longint'(EVENT_LIMIT)))
+      fault($sformatf("%s: %0d sent, %0d vetoed and %0d lost of at most %0d", tag, events, vetoed, lost, EVENT_LIMIT));
+    if (triggers > longint'(TONES)) fault($sformatf("%s: %0d triggers", tag, triggers));
+    if (window_headers.exists(sequence_number)) begin
+      for (int i = 0; i < HEADER_BYTES; i++)
+        if (i != 21 && frame_bytes[i] !== window_headers[sequence_number][8 * i +: 8])
+          fault($sformatf("%s: header byte %0d is 0x%02h, in the window frame 0x%02h", tag, i, frame_bytes[i],
+                          window_headers[sequence_number][8 * i +: 8]));
+    end
+    check_events(sequence_number, events, vetoed, tag);
+    for (int i = 32 + EVENT_BYTES * events; i < size - 4; i++)
+      if (frame_bytes[i] != 0) fault($sformatf("%s: trailer byte %0d is 0x%02h", tag, i, frame_bytes[i]));
+
+    check_order(sequence_number, EVENT_FRAME, tag);
+    if (sequence_number > last_expected[EVENT_FRAME]) begin
+      ignored[EVENT_FRAME]++;
+      return;
+    end
+    compare_with_model(sequence_number, EVENT_FRAME, size, tag);
+    check_window(sequence_number, tag);
+  endtask
+
+  // Count the windows of a kind on both sides of the highest one received
+  // Windows that may not send the kind are counted apart as suppressed.
+  task automatic count_windows(int kind, output longint below, output longint later, output longint suppressed);
+    below = 0;
+    later = 0;
+    suppressed = 0;
+    foreach (windows[sequence_number]) begin
+      if (!may_send(sequence_number, kind)) begin
+        if (sequence_number <= highest[kind]) suppressed++;
+      end else if (sequence_number > highest[kind]) begin
+        later++;
       end else begin
-        window_t window = windows[sequence_number];
-        if (length != window.length || (window.epoch >= 0 && epoch != window.epoch))
-          fault($sformatf("%s: epoch %0d and N %0d, the window has epoch %0d and N %0d",
-                          tag, epoch, length, window.epoch, window.length));
-        if (window.over_range && !flags[0]) fault($sformatf("%s: overlaps an over-range sample, not flagged", tag));
-        if (window.clip && !flags[1]) fault($sformatf("%s: overlaps a clip, not flagged", tag));
-        if (window.reconfiguration && !flags[2]) fault($sformatf("%s: overlaps a reconfiguration, not flagged", tag));
+        below++;
       end
     end
   endtask
@@ -248,24 +468,55 @@ module tb_frame_check #(
   // Windows completed after the highest received one may already be counted
   // as dropped, so those widen the accepted range upwards only.
   task automatic check_drops();
-    longint missing = (highest < 0) ? 0 : highest + 1 - longint'(received.num());
-    longint later = 0;
-    foreach (windows[sequence_number])
-      if (sequence_number > highest) later++;
+    longint below;
+    longint missing;
+    longint later;
+    longint suppressed;
+    count_windows(WINDOW_FRAME, below, later, suppressed);
+    missing = (highest[WINDOW_FRAME] < 0) ? 0 : highest[WINDOW_FRAME] + 1 - longint'(received_count[WINDOW_FRAME])
+              - suppressed;
     $display("tb_frame_check: %0d sequence numbers missing up to %0d, DROPS reads %0d, %0d windows after it",
-             missing, highest, drops_value, later);
+             missing, highest[WINDOW_FRAME], drops_value, later);
+    if (suppressed > 0)
+      $display("tb_frame_check: %0d window frames up to %0d suppressed in EVENTS mode", suppressed,
+               highest[WINDOW_FRAME]);
     if (longint'(drops_value) < missing || longint'(drops_value) > missing + later)
       fault($sformatf("DROPS reads %0d but %0d sequence numbers up to %0d are missing",
-                      drops_value, missing, highest));
+                      drops_value, missing, highest[WINDOW_FRAME]));
+  endtask
+
+  // Check the event frame drop count the same way
+  task automatic check_capture_drops();
+    longint below;
+    longint missing;
+    longint later;
+    longint suppressed;
+    count_windows(EVENT_FRAME, below, later, suppressed);
+    missing = below - longint'(received_count[EVENT_FRAME]);
+    $display("tb_frame_check: %0d event frames missing up to %0d, CAPTURE_DROPS reads %0d, %0d windows after it",
+             missing, highest[EVENT_FRAME], capture_drops_value, later);
+    if (longint'(capture_drops_value) < missing || longint'(capture_drops_value) > missing + later)
+      fault($sformatf("CAPTURE_DROPS reads %0d but %0d event frames up to %0d are missing",
+                      capture_drops_value, missing, highest[EVENT_FRAME]));
   endtask
 
   // Check that every expected frame arrived
   task automatic check_missing();
-    foreach (expected[sequence_number])
-      if (!received.exists(sequence_number))
-        fault($sformatf("frame %0d expected but not received", sequence_number));
+    foreach (expected[key])
+      if (!received.exists(key))
+        fault($sformatf("%s %0d expected but not received", kind_name(int'(key & 1)), key >>> 1));
     $display("tb_frame_check: %0d frames matched the model, %0d received past the expected ones, %0d in record format 1",
-             matched, ignored, tracked_frames);
+             matched[WINDOW_FRAME], ignored[WINDOW_FRAME], tracked_frames);
+    if (received_count[EVENT_FRAME] > 0 || last_expected[EVENT_FRAME] >= 0)
+      $display("tb_frame_check: %0d event frames matched the model, %0d events in all, %0d received past the expected ones",
+               matched[EVENT_FRAME], events_seen, ignored[EVENT_FRAME]);
+    if (received_count[EVENT_FRAME] > 0)
+      $display("tb_frame_check: %0d truncated, %0d flagged, %0d retuned and %0d coincident events",
+               event_bits_seen[0], event_bits_seen[1], event_bits_seen[2], event_bits_seen[3]);
+    if (longint'(event_bits_seen[2]) < retuned_minimum)
+      fault($sformatf("%0d retuned events received, the case needs %0d", event_bits_seen[2], retuned_minimum));
+    if (received_count[EVENT_FRAME] > 0 && !capture_drops_checked)
+      fault($sformatf("%0d event frames received, but CAPTURE_DROPS was never read", received_count[EVENT_FRAME]));
     if (open_frames > 0)
       $display("tb_frame_check: %0d of them with %0d hex digits left open, which only the post-run check judges",
                open_frames, open_digits);
@@ -274,21 +525,37 @@ module tb_frame_check #(
   always @(posedge clk) begin
     if (!active) begin
       if (received.num() > 0)
-        $display("tb_frame_check: reset after %0d frames, %0d of them matched the model", received.num(), matched);
+        $display("tb_frame_check: reset after %0d frames, %0d of them matched the model", received.num(),
+                 matched[WINDOW_FRAME] + matched[EVENT_FRAME]);
       received.delete();
-      highest = -1;
-      previous = -1;
-      matched = 0;
-      ignored = 0;
+      window_headers.delete();
+      for (int kind = 0; kind < KINDS; kind++) begin
+        received_count[kind] = 0;
+        highest[kind] = -1;
+        previous[kind] = -1;
+        matched[kind] = 0;
+        ignored[kind] = 0;
+      end
+      previous_key = -1;
       open_frames = 0;
       open_digits = 0;
       tracked_frames = 0;
+      events_seen = 0;
+      for (int b = 0; b < 4; b++) event_bits_seen[b] = 0;
       drops_checked = 0;
+      capture_drops_checked = 0;
     end else begin
-      if (frame_strobe) check_frame();
+      if (frame_strobe) begin
+        if (frame_bytes[21] == 8'(FORMAT_EVENTS)) check_event_frame();
+        else check_window_frame();
+      end
       if (final_segment && drops_valid && !drops_checked) begin
         check_drops();
         drops_checked = 1;
+      end
+      if (final_segment && capture_drops_valid && !capture_drops_checked) begin
+        check_capture_drops();
+        capture_drops_checked = 1;
       end
       if (finish && !final_done) begin
         check_missing();
@@ -301,8 +568,14 @@ module tb_frame_check #(
   initial begin
     errors = 0;
     final_done = 0;
-    highest = -1;
-    previous = -1;
+    previous_key = -1;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      received_count[kind] = 0;
+      highest[kind] = -1;
+      previous[kind] = -1;
+      matched[kind] = 0;
+      ignored[kind] = 0;
+    end
   end
 
 endmodule

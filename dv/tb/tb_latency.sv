@@ -23,6 +23,9 @@ module tb_latency #(
   longint  worst_demodulator_sequence;
   longint  worst_generator_sequence;
   int      measured;
+  longint  worst_event;
+  longint  worst_event_sequence;
+  int      measured_events;
 
   // Load windows and the limit
   initial begin
@@ -33,6 +36,8 @@ module tb_latency #(
   end
 
   // Measure a frame from both window ends
+  // Event frames are measured apart, from the demodulators' window end only,
+  // and the limit applies to window frames.
   task automatic measure();
     longint sequence_number = 0;
     longint from_demodulator;
@@ -41,6 +46,14 @@ module tb_latency #(
     if (!windows.exists(sequence_number)) return;
     from_demodulator = longint'(frame_cycle) - 2 * windows[sequence_number].finish;
     from_generator = longint'(frame_cycle) - 2 * (windows[sequence_number].start + windows[sequence_number].length);
+    if (frame_bytes[21] == 8'(FORMAT_EVENTS)) begin
+      measured_events++;
+      if (from_demodulator > worst_event) begin
+        worst_event = from_demodulator;
+        worst_event_sequence = sequence_number;
+      end
+      return;
+    end
     measured++;
     if (from_demodulator > worst_demodulator) begin
       worst_demodulator = from_demodulator;
@@ -61,6 +74,9 @@ module tb_latency #(
         $display("tb_latency: worst last beat %0d cycles after the generator's window end (frame %0d)",
                  worst_generator, worst_generator_sequence);
       end
+      if (measured_events > 0)
+        $display("tb_latency: %0d event frames, worst last beat %0d cycles after the demodulators' window end (frame %0d)",
+                 measured_events, worst_event, worst_event_sequence);
       if (limit >= 0 && measured > 0 && worst_demodulator > limit) begin
         errors++;
         $display("ERROR tb_latency: worst latency %0d cycles exceeds the limit of %0d", worst_demodulator, limit);
@@ -73,6 +89,9 @@ module tb_latency #(
     errors = 0;
     final_done = 0;
     measured = 0;
+    measured_events = 0;
+    worst_event = -(64'sd1 << 62);
+    worst_event_sequence = -1;
     worst_demodulator = -(64'sd1 << 62);
     worst_generator = -(64'sd1 << 62);
     worst_demodulator_sequence = -1;

@@ -156,36 +156,67 @@ package tb_pkg;
     return value[15:0];
   endfunction
 
+  // Frame kinds and sizes
+  // Byte 21 of a frame holds the record format of a window frame (0 or 1),
+  // or 2 for an event frame, whose length follows from E in bytes 24 to 25.
+  localparam int FORMAT_PLAIN = 0;
+  localparam int FORMAT_TRACKED = 1;
+  localparam int FORMAT_EVENTS = 2;
+  localparam int EVENT_BYTES = 16;
+
+  function automatic int event_limit(int tones);
+    return (tones == 1024) ? 256 : (tones == 64) ? 16 : tones / 4;
+  endfunction
+
+  function automatic int frame_size(int format, int events, int tones);
+    if (format == FORMAT_EVENTS) return 16 * (3 + events);
+    if (format == FORMAT_TRACKED) return 16 * (3 + 3 * tones / 4);
+    return 16 * (3 + 9 * tones / 16);
+  endfunction
+
   // Register offsets
   function automatic int register_address(string name);
     case (name)
-      "ID":          return 'h000;
-      "CONFIG":      return 'h004;
-      "CONTROL":     return 'h008;
-      "STATUS":      return 'h00C;
-      "ERROR":       return 'h010;
-      "N_NEXT":      return 'h014;
-      "N_ACTIVE":    return 'h018;
-      "N_PENDING":   return 'h01C;
-      "COMMIT":      return 'h020;
-      "EPOCH":       return 'h024;
-      "DELAY":       return 'h028;
-      "HEADROOM":    return 'h02C;
-      "FE_CONTROL":  return 'h030;
-      "IQ_GAIN":     return 'h034;
-      "IQ_PHASE":    return 'h038;
-      "DC_RE":       return 'h03C;
-      "DC_IM":       return 'h040;
-      "COUNT_LO":    return 'h044;
-      "COUNT_HI":    return 'h048;
-      "CSUM_CLIPS":  return 'h080;
-      "SYNTH_CLIPS": return 'h084;
-      "OVERRANGES":  return 'h088;
-      "DROPS":       return 'h08C;
-      "ABORTS":      return 'h090;
-      "FRAMES":      return 'h094;
-      "SATURATIONS": return 'h098;
-      default:       return -1;
+      "ID":                  return 'h000;
+      "CONFIG":              return 'h004;
+      "CONTROL":             return 'h008;
+      "STATUS":              return 'h00C;
+      "ERROR":               return 'h010;
+      "N_NEXT":              return 'h014;
+      "N_ACTIVE":            return 'h018;
+      "N_PENDING":           return 'h01C;
+      "COMMIT":              return 'h020;
+      "EPOCH":               return 'h024;
+      "DELAY":               return 'h028;
+      "HEADROOM":            return 'h02C;
+      "FE_CONTROL":          return 'h030;
+      "IQ_GAIN":             return 'h034;
+      "IQ_PHASE":            return 'h038;
+      "DC_RE":               return 'h03C;
+      "DC_IM":               return 'h040;
+      "COUNT_LO":            return 'h044;
+      "COUNT_HI":            return 'h048;
+      "CSUM_CLIPS":          return 'h080;
+      "SYNTH_CLIPS":         return 'h084;
+      "OVERRANGES":          return 'h088;
+      "DROPS":               return 'h08C;
+      "ABORTS":              return 'h090;
+      "FRAMES":              return 'h094;
+      "SATURATIONS":         return 'h098;
+      "CAPTURE_MODE":        return 'h280;
+      "CAPTURE_STATUS":      return 'h284;
+      "CAPTURE_CONTROL":     return 'h288;
+      "CAPTURE_TIMING":      return 'h28C;
+      "CAPTURE_COINCIDENCE": return 'h290;
+      "CAPTURE_TRIGGERS":    return 'h2A0;
+      "CAPTURE_EVENTS":      return 'h2A4;
+      "CAPTURE_LOST":        return 'h2A8;
+      "CAPTURE_VETOED":      return 'h2AC;
+      "CAPTURE_ABORTED":     return 'h2B0;
+      "CAPTURE_TRUNCATED":   return 'h2B4;
+      "CAPTURE_COINCIDENT":  return 'h2B8;
+      "CAPTURE_DROPS":       return 'h2BC;
+      default:               return -1;
     endcase
   endfunction
 

@@ -232,6 +232,8 @@ module tb_top;
   logic       apb_done;
   logic       drops_valid;
   logic [31:0] drops_value;
+  logic       capture_drops_valid;
+  logic [31:0] capture_drops_value;
   int         apb_errors;
   int         apb_transfers;
   logic       frame_strobe;
@@ -269,6 +271,8 @@ module tb_top;
     .done          (apb_done),
     .drops_valid   (drops_valid),
     .drops_value   (drops_value),
+    .capture_drops_valid (capture_drops_valid),
+    .capture_drops_value (capture_drops_value),
     .errors        (apb_errors),
     .transfers     (apb_transfers)
   );
@@ -312,6 +316,8 @@ module tb_top;
     .frame_bytes   (frame_bytes),
     .drops_valid   (drops_valid),
     .drops_value   (drops_value),
+    .capture_drops_valid (capture_drops_valid),
+    .capture_drops_value (capture_drops_value),
     .finish        (finish),
     .final_done    (check_done),
     .errors        (check_errors)
@@ -331,11 +337,14 @@ module tb_top;
 
   // Connect the loop's cover signals only on the RTL
   // They are internal, so a netlist run, which defines TB_NO_RECORD_PROBE, leaves them open.
-  tb_cover cover_points (
+  tb_cover #(.TONES(TONES)) cover_points (
     .clk          (clk),
     .active       (active),
     .psel         (psel),
     .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr),
+    .prdata       (prdata),
     .pready       (pready),
     .pslverr      (pslverr),
     .adc_ovr      (adc_ovr),
@@ -343,7 +352,7 @@ module tb_top;
     .axis_tready  (axis_tready),
     .axis_tlast   (axis_tlast),
     .frame_strobe (frame_strobe),
-    .frame_flags  (frame_bytes[20])
+    .frame_bytes  (frame_bytes)
 `ifndef TB_NO_RECORD_PROBE
     ,
     .drain            (dut.drain),
