@@ -247,7 +247,7 @@ Photon-pulse capture changed the architecture, so its plan was reviewed in the s
      - The loop's use of a record waits for its trigger test, so the plan lengthened the loop's pipeline and with it t_r. With N = 1,024 and D = 184 a move that had landed at s + 2N would land at s + 3N, and the region's wait bound would grow, even with capture off.
      - medium
      - The capture stages fit in the slack before t_r, which stays c_d + T/2 + 24. Both units finish their write-backs before t_r, so the tracking pass, its landing and the region keep their timing in every mode.
-     - every tracking case of the test suite, unchanged, and ``product-case-capture_track_1024_d184`` (capture on, tracking in RUN, landings as the tracking rules place them)
+     - every tracking case of the test suite, unchanged, and ``product-case-capture_track_d184_1024`` (capture on, tracking in RUN, landings as the tracking rules place them)
    * - P3
      - A cosmic ray at 80% of window S shifts 40 resonators. 20 trigger in S and 20 in S + 1, so with C = 30 neither window's count exceeds C and all 40 events go out as photons. With a maximum length of 1 a pulse could end in its own trigger window, before that window's count was known.
      - medium
