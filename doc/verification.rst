@@ -224,7 +224,7 @@ The bench compares the DAC words of both chips in every cycle from chip A's load
 Random start
 ~~~~~~~~~~~~
 
-``make case-random-<name>.<seed>`` runs a 64-tone case with every flop and memory word inside ``tbx_top`` started from a random two-state value drawn from the seed. ``make case-random-<name>`` takes the seed from ``SEED`` (1 by default). Reset then clears the control state as usual, and a datapath flop that is read before it is written carries its random value into a frame, where the frame check reports the mismatch. ``rst_n`` falls 1 ns after time zero, so the asynchronous reset sees an edge from any start. The generated files of a run go to ``<build>/random/seed<seed>/<name>``.
+``make case-random-<name>.<seed>`` runs a 64-tone case with every flop and memory word inside ``tbx_top`` started from a random two-state value drawn from the seed. ``make case-random-<name>`` takes the seed from ``SEED`` (1 by default). Reset then clears the control state as usual, and a datapath flop that is read before it is written carries its random value into a frame, where the frame check reports the mismatch. ``rst_n`` falls 1 ns after time zero, so the synchronizer's flops see an edge from any start. The synchronized reset can start low already, and then no flop behind it would see an edge before the first clock edge, although silicon resets on the level. ``tb_top`` therefore forces the synchronized reset high for the first half nanosecond and releases it, so every flop behind it is reset before the first clock edge and the checks of quiet outputs in reset hold from that edge. The generated files of a run go to ``<build>/random/seed<seed>/<name>``.
 
 ``make test-random`` runs the cases below with seeds 1 and 2 (``RANDOM_SEEDS``), and ``make test`` runs the same list after the other tests. The list takes one case for each input select, the converter features, starts, stops, restarts, reset in mid-traffic, the first cycle, clipping and an output stall, rather than every case, to keep CI within its time: ``loopback_basic``, ``adc_converter_loop``, ``channel_gain_adc``, ``sum_injection_events``, ``reset_mid_traffic``, ``first_cycle_access``, ``start_stop``, ``restart_offsets``, ``long_stall_drops``, ``clip_in_phase``, ``frontend_freeze_readback``, ``landing_swap_n_adc`` and ``output_latency``. Set ``RANDOM_CASES`` to run others. A case that fails only from a random start points to state that is read, or checked by an assertion, before reset or the datapath has written it. Such a case is listed in ``dv/known_issues.txt`` with its seed until the design is fixed. A random-start run of a case whose ``case-<name>`` line is in that list counts as known for the same reason.
 
@@ -820,6 +820,18 @@ The stimulus follows a sequencer: the count K of each window, landings one or tw
 
 The run takes 329,089 cycles. ``--seed N`` of the generator gives another stimulus of the same kind.
 
+Capture unit
+------------
+
+``make unit-pulse`` drives ``tbx_pulse`` on its own ports at 64 and at 1,024 tones side by side on one clock (``+tones=64`` runs the small build alone). ``dv/unit/pulse/gen_vectors.py`` plays windows of drained pairs with their headers, measurements and settings through the capture model of ``dv/model/tbx_model/capture.py`` and writes the commands and the expected outputs. The testbench checks the pulse bits at stage 10, the events and trigger counts at stage 12, the aborted count in the first cycle of a clearing window, the truncation count of every window, and every region read with its wait. The generator refuses a vector set that misses warm-up, triggers, ends below the end level, truncation and the new warm-up after it, hold-off, unusable records inside a pulse (window flags, saturation and retune), a clearing with active pulses, windows with capture off, settings changed between windows (a lowered maximum length and warm-up among them), both polarities, G_b of 0 and 12, region accesses between and during drains, and a reset in mid-drain with an access in the first cycle after it.
+
+``make pulse-target`` runs the same testbench on a seeded set from ``gen_vectors.py --pulse-target``. Each tone's measurement is a baseline with Gaussian noise of a stated sigma, and each pulse adds the window averages of an exponential decay from a random arrival inside a window, so the arrival window sees only part of it. The set holds at least 1,000 pulses with peaks of 8 σ to 50 σ and thresholds of 5 σ. ``score_pulses.py`` reads the events the simulator produced, which the testbench has checked against the model, and prints the share of pulses that gave an event whose trigger window is the arrival window or the next, the share of pulse-free records that triggered, and every miss. A record counts as pulse-free when the pulses add less than half of 1/256 bin to it, and the warm-up windows are left out. The script fails when a target is missed or a file cannot be read. The figure is taken on measurements fed to the unit, not through the converters and the banks.
+
+Event store unit
+----------------
+
+``make unit-event`` drives ``tbx_event`` at 64 and at 1,024 tones (E_max 16 and 256) with drains, window headers, events and settings as ``tbx_pulse`` and ``tbx_demod`` give them, and with a reader that takes the offered frames after random delays. ``dv/unit/event/gen_vectors.py`` computes the expected frames, drops and counts from ``EventHistory``, ``store_events`` and ``event_frame_bytes`` of the capture model, and from the reader's timing, which it writes into the vectors. The generator refuses a set that misses empty windows, E_max reached and passed, showers in one window, in the next and across both, the veto on and off, stalls that drop frames, a take and a drain start in the same cycle, resets in mid-read and mid-drain, a drain right after reset, windows with capture off or the output select WINDOWS, and triggers 256 or more windows back. Reader takes fall at least E_max + 30 cycles before a drain start, apart from exact ties, so a read that frees its bank a few cycles before a drain start is not exercised.
+
 RAM wrapper unit
 ----------------
 
@@ -1010,6 +1022,9 @@ Targets
    * - at k = 5, 99% of glitches above 8 σ flagged and at most 0.1% of clean records
      - 200,000 records through ``tbx_qmon``, scored by ``dv/unit/qmon/score_glitches.py`` from the simulator's flags
      - ``make glitch-target``, part of ``make test``
+   * - with T_t at 5 σ, at least 99% of pulses of at least 8 σ give an event whose trigger window is the arrival window or the next, and at most 0.1% of pulse-free records trigger
+     - over 1,000 seeded pulses through ``tbx_pulse``, every event and pulse bit checked against the model, scored by ``dv/unit/pulse/score_pulses.py`` from the simulator's events
+     - ``make pulse-target``, part of ``make test``
    * - the same frames from a random start of every flop and memory word
      - the random-start list, seeds 1 and 2
      - ``make test-random``, part of ``make test``
