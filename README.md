@@ -1,6 +1,6 @@
 # Tabuaeran-FMUX
 
-Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of superconducting resonators, written in SystemVerilog. It drives up to 1,024 tones through a 16-channel, 2x-oversampled synthesis filter bank at 450 MHz (four converter samples per cycle), takes the returning signal through the matching analysis bank, demodulates every tone by the sign bits of its own generator, judges every tone's output against its own running statistics, and sends one CRC-protected frame of I, Q and flags per window on AXI4-Stream. A resonance-tracking loop can keep every tone on its resonator by moving its frequency word in whole bins, and then each record also carries the offset in force. You control it over APB4, and a PPS input starts several chips on the same sample.
+Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of superconducting resonators, written in SystemVerilog. It drives up to 1,024 tones through a 16-channel, 2x-oversampled synthesis filter bank at 450 MHz (four converter samples per cycle), takes the returning signal through the matching analysis bank, demodulates every tone by the sign bits of its own generator, judges every tone's output against its own running statistics, and sends one CRC-protected frame of I, Q and flags per window on AXI4-Stream. A resonance-tracking loop can keep every tone on its resonator by moving its frequency word in whole bins, and then each record also carries the offset in force. In photon-pulse capture mode it watches every tone's resonance window by window and sends one event per pulse in an event frame, beside the window frames or instead of them. You control it over APB4, and a PPS input starts several chips on the same sample.
 
 ```
  APB4 --> tbx_regs (registers, tone table, staging, sweep) -----+
@@ -15,12 +15,24 @@ Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of sup
     | drain, two tones a cycle
     v
  tbx_track (resonance tracking) --> double-buffered result buffer
-    |          | tracking passes to the staging pass in tbx_regs
-    v
- tbx_qmon (running mean and variance, k-sigma flags) --> tbx_pkt (frame, CRC-32, one-frame FIFO) --> AXI4-Stream
+    |     ^    | tracking passes to the staging pass in tbx_regs
+    |     | pulse bits
+    v     |
+ tbx_pulse (photon-pulse trigger) --> tbx_event (event store, coincidence veto) --+
+    |                                                                            | event frames
+    v                                                                            v
+ tbx_qmon (running mean and variance, k-sigma flags) --> tbx_pkt (frames, CRC-32, one-frame FIFO) --> AXI4-Stream
 ```
 
 ## Releases
+
+Main now holds release 1.1 with photon-pulse capture added, which is not yet a release. It adds:
+
+- the capture mode in the RTL (`tbx_pulse` with `tbx_pulse_tone`, `tbx_event`, the event frames, output select and window-frame suppression in `tbx_pkt` with its frame store in `tbx_pkt_fifo`, the pulse gate in `tbx_track` and `tbx_qmon`, the held capture setting, and the capture page `tbx_capture_regs` with the per-tone capture region), with its registers in `sw/tbx_regs.h`
+- its specification ("Photon-pulse capture" in `doc/datapath.rst`, "Capture registers" in `doc/interface.rst`) and its review findings in `doc/design_review.rst`
+- its bit-accurate model, photon pulses in the resonator plant of the converter model, unit testbenches of `tbx_pulse` and `tbx_event`, top-level capture cases at 64 and 1,024 tones, the pulse-detection figure, and seeded faults on the new and changed lines
+
+The timing, layout, equivalence, gate-level, coverage-point and proof work of the capture mode is not done yet (see Known issues), so the implementation figures below are those of release 1.1.
 
 Release 1.1 (2026-12-21) is the current release. It adds the per-tone resonance-tracking loop to release 1.0:
 
@@ -51,6 +63,7 @@ Release 1.0 (2026-12-21) contains:
 - PPS qualification (minimum width, period and tolerance, missing pulses, re-acquisition, capture) and a start armed on a qualified pulse that loads the sample counter, so chips fed the same PPS and program drive the same samples cycle by cycle.
 - A resonance-tracking loop (`tbx_track`) on the demodulators' drain, two tones a cycle: per tone a calibrated error Im(eta x z), an outlier test with a run count that re-acquires after a lasting jump, a filtered estimate of the resonance with gain shift and bound, and a decision with hysteresis and maximum step. A move is staged by a tracking pass and lands at a window start without a new epoch or a reconfiguration flag, so only the records of the moved tones around the landing are marked. Modes OFF, RUN and HOLD, exclusion with the sweep, cancellation by a commit, and a return to OFF that puts every tone back on its table word.
 - While the loop is on, frames carry 12-byte records with the offset in force, flag bit 7 marks the records around a retune, and the quality monitor re-seeds a retuned tone's mean instead of flagging it.
+- Photon-pulse capture (`tbx_pulse`, `tbx_event`), two tones a cycle on the same drain as the loop: per tone a baseline of the resonance position m = 256 p + e with warm-up, a trigger above a per-tone threshold with a programmed polarity, the pulse followed to its end or to a maximum length, hold-off, and a new warm-up after a truncated pulse. Each pulse gives a 16-byte event (tone, trigger window, length, peak and its position, area, baseline, flags), and the records of a pulse are kept out of the loop and the monitor's statistics. A coincidence veto marks windows whose triggers together with a neighbour's exceed a limit, and three event banks keep every started event frame whole. The output select sends window frames, event frames or both, and window frames are suppressed, not dropped, in EVENTS mode.
 - A register header for software in `sw/tbx_regs.h`.
 
 ## Documents
@@ -70,7 +83,7 @@ CI (`.ci/run`) runs the same six targets side by side under one make job server 
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator -Wall and slang on both builds |
-| `test` | the model's own tests, every unit testbench, every top-level case at 64 tones (closed-loop tracking cases through a resonator plant in the converter model among them), the two-chip PPS test with and without the loop, the glitch target, 13 cases from a random start on two seeds, and the output-path (both record formats), sweep, closed-loop and noise-floor cases at 1,024 tones, several at a time |
+| `test` | the model's own tests, every unit testbench, every top-level case at 64 tones (closed-loop tracking cases through a resonator plant in the converter model and capture cases with photon pulses in the plant among them), the two-chip PPS test with and without the loop, the glitch and pulse-detection targets, 13 cases from a random start on two seeds, and the output-path (both record formats, and BOTH mode), sweep, closed-loop, capture and noise-floor cases at 1,024 tones, several at a time |
 | `elab` | synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `coverage` | the same testbenches built with Verilator coverage, checked for 90% of RTL lines and branches and every cover point |
 | `formal` | SymbiYosys proofs of the FIFOs, hand-offs, sequencer, PPS qualifier and tracking-change protocol (`doc/formal.rst`) |
@@ -84,13 +97,15 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 
 ## Measured results
 
-Every figure below names the make target that measured it, and every one was measured on release 1.1. The simulation, coverage, proof and mutant figures come from the CI run and the test suite on the release tree, the mutant proofs from `make mutant-proofs` on commit `b23c0ec`, and the implementation figures from one run of the whole flow on commit `3964f09`. Those two commits hold the release's RTL, and `3964f09` also its constraints, layout settings and flow (`doc/implementation.rst`).
+Every figure below names the make target that measured it. The simulation figures (noise floor, output path, glitch monitor, pulse detection, tracking, prototype) were measured on the current tree, with photon-pulse capture, by the test suite, and those of release 1.1 came out the same. The coverage, proof and mutant figures come from a run of `.ci/run` on the current tree. The mutant proofs were measured on release 1.1 by `make mutant-proofs` on commit `b23c0ec`, and the implementation figures (synthesis, layout, joined timing, equivalence, gate-level runs) on release 1.1 by one run of the whole flow on commit `3964f09`, which holds the release's RTL, constraints, layout settings and flow (`doc/implementation.rst`). The flow has not been run on the capture RTL.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Noise floor, 1,024 tones, N = 1,040, 64 windows | every tone within 1.5 dB of the float64 model | 0 tones outside; median excess 0.09 dB, worst 0.56 dB | `make noise-floor` |
 | Output path, 1,024 tones, N = 1,024, 50% ready, record format 0 | no frame lost, last beat within 3,000 cycles of the window end | 21 frames, none lost; worst 1,867 cycles from the demodulators' window end and 2,377 from the generator's (D = 255) | `make product-case-output_latency_1024` |
 | Output path, as above, record format 1 (tracking on) | as above | 20 frames of 771 beats, none lost; worst 2,243 cycles from the demodulators' window end and 2,753 from the generator's (D = 255) | `make product-case-track_output_1024` |
+| Output path, 1,024 tones, N = 1,024, 50% ready, BOTH mode with about 60 events a window | as above, for window frames | 20 window frames and 20 event frames, none lost; worst window frame 1,895 cycles from the demodulators' window end and 2,405 from the generator's (D = 255); worst event frame 2,025 cycles from the demodulators' window end | `make product-case-output_latency_both_1024` |
+| Pulse detection, T_t at 5 sigma of the measurement noise, 1,727 seeded pulses of 8 to 50 sigma | at least 99% of pulses give an event whose trigger window is the arrival window or the next, at most 0.1% of pulse-free records trigger | 1,727 of 1,727 pulses (100%); 0 of 44,822 pulse-free records (0%); every event and pulse bit bit-exact with the model | `make pulse-target` |
 | Glitch monitor, k = 5, 200,000 seeded Gaussian samples | at least 99% of glitches peaking above 8 sigma flagged, at most 0.1% of clean samples flagged | 756 of 756 glitches above 8 sigma flagged (100%); 5 of 174,311 clean samples flagged (0.0029%); every record bit-exact with the model | `make glitch-target` |
 | Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
@@ -106,6 +121,18 @@ Every figure below names the make target that measured it, and every one was mea
 
 ## Known issues
 
+- Photon-pulse capture has not been through the flow. Synthesis at both tone counts, the layout of `tbx_pulse`, `tbx_event` and the changed units, the joined timing, the equivalence checks and the gate-level runs were last run on release 1.1, and their figures above are release 1.1's. Unit-alone synthesis of `tbx_pulse` (both builds), `tbx_track` (1,024 tones) and `tbx_regs` (64 tones) met 450 MHz at the slow corner in trial runs outside the flow, but the whole design was not synthesized, so the thin release margins (2.9 ps and 14.5 ps) are not known for this tree.
+- The event store, the frame order of the two kinds and the capture region have no formal proof. They are checked in simulation only (unit testbenches of `tbx_event` and `tbx_pkt`, assertions, and the top-level cases). The frame builder's proofs run with the event inputs tied off, so they cover window frames only.
+- There are no cover points of the capture phases and transitions in `make coverage`, only of what the ports and frames show (output selects, empty and full event frames, truncated, flagged and coincident events, vetoed and lost counts, event frame drops). A retuned event needs 1,024 tones, which `make coverage` does not build, so `capture_across_landing_1024` requires one instead.
+- `make mutant-proofs` was not run on this tree. The miter of M62 still uses the frame builder's ports of release 1.1, and the configs of the proved rows were not checked against the renamed stage signals of the loop apart from M115. Fourteen rows left the table because the capture change rewrote their lines (M33, M35, M108, M109, M112, M113, M116, M118, M142, M145, M152, M196, M200, M203).
+- Once the stored peak of a pulse has saturated at 65,535, a later larger deviation still moves the peak position, and a window with no triggers next to a heavy one is marked coincident, so one hit can mark up to three windows. Both follow the specification.
+- At 1,024 tones the parameter RAM of `tbx_pulse` (34 bits a word) maps to the 2048x39 macro and fills an eighth of it, and the six event sub-banks fill half of a 256x128 macro each, because the RAM wrapper has no closer shape.
+- The pulse-detection figure is taken on measurements fed to `tbx_pulse`, not through the converters and the banks. The top-level capture cases run pulses through the resonator plant but are too short for the figure.
+- The case generator brackets the output timing of event frames as it does that of window frames, so an event frame whose drop depends on output timing that the specification leaves open is only checked when it arrives.
+- The frame checker tells which windows have capture on, and which are in EVENTS mode, from the frames that the model lists in each epoch. An epoch whose event frames are all certain to be dropped would be misread. The two-chip bench does not take event frames, and `unit-frames` has none.
+- In the clip part of `capture_flagged` the clip comes with the new epoch of a headroom change, which clears capture, so a clip flag never lands inside a pulse. Only over-range flags are seen inside pulses.
+- The capture page `tbx_capture_regs` repeats the offset decode, read select and counter read of the other pages in its own names.
+- A random start can leave the synchronized reset low from time zero, and a simulated flop then sees no reset edge before the first clock edge. The top-level testbench forces an edge on that net, which stands in for the level-sensitive reset of silicon. Without it every random-start run failed the reset checks at the first clock edge.
 - The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file, and the 1,024-tone synthesis by 14.5 ps, on the increment of a tracking counter (35.5 ps on the tree before the clean-up of the converter front end and the tone generator, although the register file did not change). The joined setup slack fell from 252.8 ps on release 1.0 to 78.1 ps, on a path from `u_time` through the register file's read select to `prdata`. In the layout `tbx_demod` keeps 0.7 ps of hold margin at BC and `tbx_tone` 3.0 ps.
 - The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved.
 - The model leaves some register reads near a state change unchecked (`EPOCH`, `SWEEP_STATUS` and `TRACK_STATUS` bit 0 within 4 channel samples of a change, and the counters within 100 cycles of a possible event), and it does not model the wait of a table access to the active bank during a tracking pass, so the case generator refuses such a case. These waits are covered only by the register file's unit testbench.
