@@ -1,7 +1,7 @@
 Tabuaeran-FMUX
 ==============
 
-Tabuaeran-FMUX is the readout engine for one feedline of superconducting resonators. It drives up to 1,024 excitation tones into the feedline through a 16-channel synthesis filter bank, takes the returning signal through the matching analysis bank, and demodulates every tone with the sign bits of its own generator. Once per window of N channel samples it sends one frame with the I and Q sums and a flag byte of every tone, protected by a CRC-32, on AXI4-Stream. A tracking loop can keep each tone on its resonator by moving its frequency word in whole bins, and then every record also carries the offset in force. You control it over APB4, and a PPS input starts several chips on the same converter sample.
+Tabuaeran-FMUX is the readout engine for one feedline of superconducting resonators. It drives up to 1,024 excitation tones into the feedline through a 16-channel synthesis filter bank, takes the returning signal through the matching analysis bank, and demodulates every tone with the sign bits of its own generator. Once per window of N channel samples it sends one frame with the I and Q sums and a flag byte of every tone, protected by a CRC-32, on AXI4-Stream. A tracking loop can keep each tone on its resonator by moving its frequency word in whole bins, and then every record also carries the offset in force. In photon-pulse capture mode the block triggers on the short shifts of each resonance that photons cause and sends one event per pulse in an event frame per window. You control it over APB4, and a PPS input starts several chips on the same converter sample.
 
 .. toctree::
    :maxdepth: 1
@@ -30,9 +30,12 @@ Block diagram
       | drain, two tones a cycle
       v
    tbx_track (estimates, decisions, tracking passes) --> double-buffered result buffer
-      |
-      v
-   tbx_qmon (running mean and variance, k-sigma flags) --> tbx_pkt (frame, CRC-32, one-frame FIFO) --> AXI4-Stream
+      |    ^ pulse bits
+      v    |
+   tbx_pulse (triggers, pulses) --> tbx_event (event store, coincidence veto) ---+
+      |                                                                         | event frames
+      v                                                                         v
+   tbx_qmon (running mean and variance, k-sigma flags) --> tbx_pkt (frames, CRC-32, one-frame FIFO) --> AXI4-Stream
 
 Everything runs on one 450 MHz clock. The converters run at 1.8 GS/s, so the DAC and ADC ports carry four complex 16-bit samples every cycle. The 16 channels are 112.5 MHz apart and are sampled at 225 MS/s, which is twice their spacing, so a channel sample lasts two cycles and every tone lane serves two tones.
 
@@ -58,14 +61,18 @@ Units
      - sign demodulators, saturating window accumulators, result buffer, descriptors, window flags, frame drops
    * - ``tbx_track``
      - resonance-tracking loop on the drain: per-tone error, estimate and decision with state in SRAM, offsets and retune bits of every record, requests for tracking passes, and the per-tone tracking region
+   * - ``tbx_pulse``
+     - photon-pulse capture on the drain in lock step with the loop: per-tone baseline, trigger, pulse and hold-off with state in SRAM, the pulse bit of every record, events, and the per-tone capture region
+   * - ``tbx_event``
+     - three event banks, trigger counts, coincidence marks and veto, and the event frames offered to the frame builder
    * - ``tbx_qmon``
      - per-tone running mean and variance in SRAM, k-sigma glitch decision, substitution by the mean, glitch counter, and the flag merge of every tone record
    * - ``tbx_pkt``
-     - frame assembly, CRC-32, one-frame FIFO, AXI4-Stream master
+     - frame assembly of window and event frames in window order, suppression of window frames in EVENTS mode, CRC-32, one-frame FIFO, AXI4-Stream master
    * - ``tbx_regs``
-     - APB4 registers, two-bank tone table, clear pass, commit, staging and tracking passes, sweep sequencer, held headroom, front-end and loop settings, the return of the loop to OFF, monitor, PPS and tracking register pages
+     - APB4 registers, two-bank tone table, clear pass, commit, staging and tracking passes, sweep sequencer, held headroom, front-end and loop settings, the return of the loop to OFF, held capture setting, monitor, PPS, tracking and capture register pages
    * - ``tbx_time``
-     - sample counter, time base, PPS qualifier and armed start, window sequencer, landings, tracking landings, epoch, descriptors and their tracking tags
+     - sample counter, time base, PPS qualifier and armed start, window sequencer, landings, tracking landings, epoch, descriptors and their tracking and capture tags
 
 The design is parameterized by one configuration struct, ``tbx_pkg::cfg_t``. The product build has 1,024 tones and the reduced build, which the layout flow uses, has 64. The file lists ``rtl/tbx.f`` and ``rtl/tbx_small.f`` select them.
 
@@ -77,4 +84,4 @@ The design follows the FPGA readout described in "CONCERTO: Optimization of read
 Release
 -------
 
-This guide describes release 1.0 (2026-12-21) and the resonance-tracking loop added after it, which is not yet part of a release. The release contains the RTL of both builds and the register header ``sw/tbx_regs.h``, this guide, the reference model, testbenches, proofs and seeded faults in ``dv/``, and the synthesis, layout, equivalence and gate-level flow in ``syn/`` and ``tools/``. The README gives the results measured on it and the known issues that remain.
+This guide describes release 1.1 (2026-12-21), which is release 1.0 with the resonance-tracking loop, and the photon-pulse capture mode added after it, which is not yet part of a release. The release contains the RTL of both builds and the register header ``sw/tbx_regs.h``, this guide, the reference model, testbenches, proofs and seeded faults in ``dv/``, and the synthesis, layout, equivalence and gate-level flow in ``syn/`` and ``tools/``. The README gives the results measured on it and the known issues that remain.
