@@ -131,7 +131,7 @@ Every figure below names the make target that measured it. The simulation figure
 - The case generator brackets the output timing of event frames as it does that of window frames, so an event frame whose drop depends on output timing that the specification leaves open is only checked when it arrives.
 - The frame checker tells which windows have capture on, and which are in EVENTS mode, from the frames that the model lists in each epoch. An epoch whose event frames are all certain to be dropped would be misread. The two-chip bench does not take event frames, and `unit-frames` has none.
 - In the clip part of `capture_flagged` the clip comes with the new epoch of a headroom change, which clears capture, so a clip flag never lands inside a pulse. Only over-range flags are seen inside pulses.
-- The capture page `tbx_capture_regs` repeats the offset decode, read select and counter read of the other pages in its own names.
+- Code repeated where one piece could serve: the capture page `tbx_capture_regs` repeats the offset decode, read select and counter read of the other pages in its own names. `tbx_pulse` repeats the region access steps, the busy span and the bank sharing of `tbx_track`, and `tbx_event` the bank states of the result buffer in `tbx_demod`. The unit testbenches of `tbx_pulse` and `tbx_event` repeat the vector reading and watchdog of the tracking unit testbench, as that one repeats the others'.
 - A random start can leave the synchronized reset low from time zero, and a simulated flop then sees no reset edge before the first clock edge. The top-level testbench forces an edge on that net, which stands in for the level-sensitive reset of silicon. Without it every random-start run failed the reset checks at the first clock edge.
 - The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file, and the 1,024-tone synthesis by 14.5 ps, on the increment of a tracking counter (35.5 ps on the tree before the clean-up of the converter front end and the tone generator, although the register file did not change). The joined setup slack fell from 252.8 ps on release 1.0 to 78.1 ps, on a path from `u_time` through the register file's read select to `prdata`. In the layout `tbx_demod` keeps 0.7 ps of hold margin at BC and `tbx_tone` 3.0 ps.
 - The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved.
