@@ -1312,7 +1312,7 @@ The survivors of the last draw change a reset value, drop bits in an assignment 
 
 Each miter of release 1.0 was run on a copy with a real fault and does not pass there: M62 fails with a take flag that never grants, M84 and M85 fail their induction step with a run flag held high and an inverted group match. The group match has since been dropped, and M85 fails its induction step with the group staging flag taken one cycle early. The eqy configurations of M68, M94, M103 and M105 fail on a copy with a real fault in the same line or unit (for M105, a read decode that never answers a read). M106 uses the configuration of M94. The configuration of M201 fails on a copy that also clamps a low target to the positive bound.
 
-The capture survivors are proved by eqy. M227 and M228 share one configuration of the event store, and M231, M234 and M236 one of the tracking unit. Each reads both builds in one wrapper, an instance of each, and reads the banks that are macros as black boxes in both copies, so the proof compares what the copies write to the macros but not what the macros hold. M237 and M239 use the configuration of M115, and the configuration of M272 binds the capture page in a wrapper as that of M119 binds the tracking page. The configurations of M237, M239 and M272 fail on a copy with a real fault in the same line (a reversed bound test for the first two, the hold-off slice moved up by one bit for M272). On the shared machine M227 and M228 took 28 minutes each, M234 and M236 21 minutes each, M272 2 minutes and M237 and M239 half a minute each.
+The capture survivors are proved by eqy. M227 and M228 share one configuration of the event store, and M231, M234 and M236 one of the tracking unit. Each reads both builds in one wrapper, an instance of each, and reads the banks that are macros as black boxes in both copies, so the proof compares what the copies write to the macros but not what the macros hold. M237 and M239 use the configuration of M115, and the configuration of M272 binds the capture page in a wrapper as that of M119 binds the tracking page. The configurations of M237, M239 and M272 fail on a copy with a real fault in the same line (a reversed bound test for the first two, the hold-off slice moved up by one bit for M272), and that of M227 and M228 leaves the partition of the previous window's slot unproved on a copy that subtracts two there. On the shared machine M227 and M228 took 28 minutes each, M231, M234 and M236 19 to 21 minutes each, M272 2 minutes and M237 and M239 half a minute each.
 
 Continuous integration
 ----------------------

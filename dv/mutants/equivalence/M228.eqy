@@ -1,0 +1,1 @@
+M227.eqy

@@ -1,0 +1,1 @@
+M234.eqy

@@ -1,0 +1,1 @@
+M115.eqy
