@@ -724,12 +724,12 @@ The testbench takes a frame at once, after up to 700 cycles, in the cycle in whi
 Output path
 ~~~~~~~~~~~
 
-The testbench stands in for the demodulators. It offers a frame at a fixed period and sends the frame's records after each take, one a cycle, after a random wait of 0 to 7 cycles. Header and record fields mix zero, all ones, the sign bit alone and the largest positive value with random values. Frames of both record formats alternate at random after a fixed start of formats 0, 1, 1 and 0, and every record carries a random offset and flag byte. A frame of format 0 must send bit 7 as zero, and one of format 1 sends it and the offset. Each build runs four frames with ``tready`` high, then 50% random ``tready`` (12 frames at 64 tones, 5 at 1,024), then a stall over 6 windows, then a reset at the middle beat of a frame, and 3 frames after it. The stall must drop whole frames, take at most one, and account for each of its windows. A frame's last beat must come within 3,000 cycles of its offer, and the run reports at most 135 cycles at 64 tones and 1,589 at 1,024. The monitor's settings are all zero, so it only has to pass each record on 10 cycles later with its flags reduced to the retune bit, the saturation bit and the window flags. Its statistics are left to ``unit-qmon``.
+The testbench stands in for the demodulators. It offers a frame at a fixed period and sends the frame's records after each take, one a cycle, after a random wait of 0 to 7 cycles. Header and record fields mix zero, all ones, the sign bit alone and the largest positive value with random values. Frames of both record formats alternate at random after a fixed start of formats 0, 1, 1 and 0, and every record carries a random offset and flag byte. A frame of format 0 must send bit 7 as zero, and one of format 1 sends it and the offset. Each build runs four frames with ``tready`` high, then 50% random ``tready`` (12 frames at 64 tones, 5 at 1,024), then a stall over 6 windows, then a reset at the middle beat of a frame, and 3 frames after it. The stall must drop whole frames, take at most one, and account for each of its windows. A frame's last beat must come within 3,000 cycles of its offer, and the run reports at most 135 cycles at 64 tones and 1,589 at 1,024. The monitor's settings are all zero, so it only has to pass each record on 10 cycles later with its flags reduced to the retune bit, the saturation bit and the window flags. Its statistics are left to ``unit-qmon``. At the end of the run each build stalls ``tready`` under the last 4 beats of a frame after a reset, so that a whole frame of record format 1 waits in the store before it is sent, and then runs 4 trials in which a suppressed frame is offered while the records of a window frame taken late are still arriving, and must wait for them.
 
 Registers and time base
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each build runs twelve tests in order, most of them from a fresh reset: reset values, reads and writes, rejected requests, counters, the tone table, staging passes (four at 64 tones, two at 1,024), window sequencing, the carry of the sample counter, settings while windows run, a sweep of three steps with the return action, sweep stops with a late step, and the PPS page. An access held across reset must complete in cycle 0, and the reset-value, table, staging and sequencing tests begin with one. A checker follows the counter, the channel-sample phase and parity, the markers and descriptors, the staging writes, the headroom and the front-end settings in each cycle, and keeps its own copy of the lane registers, so landings are compared with the table words split for the new N.
+Each build runs twelve tests in order, most of them from a fresh reset: reset values, reads and writes, rejected requests, counters, the tone table, staging passes (four at 64 tones, two at 1,024), window sequencing, the carry of the sample counter, settings while windows run, a sweep of three steps with the return action, sweep stops with a late step, and the PPS page. An access held across reset must complete in cycle 0, and the reset-value, table, staging and sequencing tests begin with one. The table test also places register reads and writes, table reads, a rejected table write and a word 1 write of another entry between a word 0 write and its word 1 write, and both entries must read back with the held word 0. A checker follows the counter, the channel-sample phase and parity, the markers and descriptors, the staging writes, the headroom and the front-end settings in each cycle, and keeps its own copy of the lane registers, so landings are compared with the table words split for the new N.
 
 Two tests write inside the design. The counter test sets a counter near its top to reach saturation, and the carry test moves the low half of the sample counter close to its wrap with the time base's assertions off for that step. The ``pps`` input stays low, so the qualifier, armed starts and counter loads are left to the top-level PPS cases. The monitor page is not accessed, the time base's flush output is not compared, and ``DC_RE`` and ``DC_IM`` read a fixed status input.
 

@@ -55,6 +55,8 @@ PHASES = (
     ("suppressed only", 4, 4, "suppressed"),
     ("rapid windows", 48, 16, "rapid"),
     ("choice at a drop", 48, 48, "choice"),
+    ("whole frame in the store", 2, 2, "held"),
+    ("suppressed behind records", 12, 12, "behind"),
 )
 
 
@@ -139,7 +141,7 @@ def beats_of(data):
 
 
 def pick_select(kind, rng, index, count):
-    if kind == "windows":
+    if kind in ("windows", "held"):
         return WINDOWS
     if kind in ("both", "full", "rapid"):
         return BOTH
@@ -149,6 +151,8 @@ def pick_select(kind, rng, index, count):
         return BOTH if index < count // 2 else EVENTS
     if kind == "choice":
         return EVENTS if index % 3 == 0 else BOTH
+    if kind == "behind":
+        return EVENTS if index % 3 == 2 else BOTH
     return None
 
 
@@ -163,7 +167,7 @@ def pick_events(kind, rng, tones, index):
         return rng.randint(3 * limit // 4, limit)
     if kind == "rapid":
         return rng.randint(0, 3)
-    if kind == "choice":
+    if kind in ("choice", "behind"):
         # Keep the first event frame of a trial longer than the output stage
         return rng.randint(3, 5) if index % 3 == 0 else rng.randint(0, 3)
     if rng.random() < 0.2:
@@ -203,6 +207,9 @@ def write_build(out, tones, rng):
                 select = chosen
             if window_count < len(FORMATS_FIRST):
                 record_format = FORMATS_FIRST[window_count]
+            elif kind == "held":
+                # Use the longest frame, which fills every row of the store
+                record_format = 1
             else:
                 record_format = rng.getrandbits(1)
             header, records = make_window(rng, tones, seq, record_format, select)

@@ -27,6 +27,7 @@ module tb_pkt_env
   localparam int unsigned RAPID_JITTER = 12;
   localparam int unsigned CHOICE_TRIALS = 16;
   localparam int unsigned CHOICE_PERIOD = TONES + 128;
+  localparam int unsigned BEHIND_TRIALS = 4;
   localparam int unsigned LATENCY_LIMIT = 3000;
 
   // Event store as the capture unit keeps it, and the pace of its event stream
@@ -123,6 +124,7 @@ module tb_pkt_env
   int unsigned                windows_left;
   int unsigned                ready_percent;
   bit                         stall_phase;
+  bit                         hold_at_tail;
 
   // Demodulator model state
   int unsigned                rng_state;
@@ -179,6 +181,7 @@ module tb_pkt_env
   int unsigned                latency_max;
   int unsigned                suppressed_wait_max;
   int unsigned                order_waits;
+  int unsigned                offers_behind;
 
   function automatic int unsigned random_next();
     rng_state = rng_state ^ (rng_state << 13);
@@ -437,6 +440,13 @@ module tb_pkt_env
         frames_checked++;
       end else begin
         beat_index++;
+
+        // Stall with the last beats in the output queue, once the store has given them all up
+        if (hold_at_tail && taken[0] % 2 == KIND_WINDOW
+            && beat_index == length_of(taken[0]) - OUTPUT_SLACK) begin
+          ready_percent = 0;
+          hold_at_tail  = 1'b0;
+        end
       end
     end
   endtask
@@ -604,6 +614,11 @@ module tb_pkt_env
     ready_cycle[next_frame] = cycle;
     if (suppressed(next_frame)) begin
       suppressed_released++;
+
+      // Count offers made while the records of the last take have still to reach the builder
+      if (sending || cycle < last_record_cycle + QMON_LATENCY) begin
+        offers_behind++;
+      end
     end
 
     if (stim_hdr[next_frame].capture.on) begin
@@ -932,6 +947,87 @@ module tb_pkt_env
              TONES, frames_checked - checked_before, drops - drops_before);
   endtask
 
+  // Hold the next frame whole in the store behind a stalled frame
+  // A take needs every beat of the frame before it read from the store, so the stall starts
+  // when the last beats of the first frame fill the output queue. The store starts from reset, so
+  // the second frame of record format 1 begins on its first row and reaches its top row.
+  task automatic run_held();
+    int unsigned checked_before;
+    int unsigned drops_before;
+    int unsigned queued;
+
+    $display("tb_pkt[%0d]: whole frame in the store, 2 windows every %0d cycles from reset", TONES,
+             WINDOW_PERIOD);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+
+    checked_before = frames_checked;
+    drops_before   = drops;
+    window_period  = WINDOW_PERIOD;
+    ready_percent  = 100;
+    hold_at_tail   = 1'b1;
+    windows_left   = 2;
+    while (windows_left != 0 || pending || sending) begin
+      @(posedge clk);
+    end
+    repeat (QMON_LATENCY + 2 * OUTPUT_SLACK) @(posedge clk);
+
+    // Check that the second frame was taken and sits whole behind the stall
+    queued = 0;
+    foreach (taken[entry]) begin
+      queued += length_of(taken[entry]);
+    end
+    queued -= beat_index;
+    if (hold_at_tail || ready_percent != 0 || taken.size() != 2
+        || queued != length_of(taken[1]) + OUTPUT_SLACK) begin
+      $fatal(1, "tb_pkt[%0d]: stall holds %0d frames and %0d beats, not a whole frame",
+             TONES, taken.size(), queued);
+    end
+
+    ready_percent = 100;
+    drain();
+    if (frames_checked - checked_before != 2 || drops != drops_before) begin
+      $fatal(1, "tb_pkt[%0d]: whole frame in the store sent %0d frames and dropped %0d", TONES,
+             frames_checked - checked_before, drops - drops_before);
+    end
+    $display("tb_pkt[%0d]: whole frame in the store passed, %0d beats held", TONES, queued);
+  endtask
+
+  // Offer a suppressed frame while the records of a late take still arrive
+  // Each trial stalls the stream under the event frame of its first window, so the second
+  // window's frame waits for room, and releases the stream half a frame of records before the
+  // third window completes. The third window is suppressed, and its frame must wait until the
+  // second frame's last record has passed the monitor.
+  task automatic run_behind();
+    int unsigned checked_before;
+    int unsigned offers_before;
+
+    $display("tb_pkt[%0d]: suppressed behind records, %0d trials every %0d cycles", TONES,
+             BEHIND_TRIALS, WINDOW_PERIOD);
+    checked_before = frames_checked;
+    offers_before  = offers_behind;
+    for (int unsigned trial = 0; trial < BEHIND_TRIALS; trial++) begin
+      stall_on_event = 1'b1;
+      release_lead   = TONES / 2;
+      release_cycle  = 0;
+      window_period  = WINDOW_PERIOD;
+      ready_percent  = 100;
+      windows_left   = 3;
+      drain();
+      if (stall_on_event || ready_percent != 100) begin
+        $fatal(1, "tb_pkt[%0d]: trial %0d behind records never stalled or released", TONES, trial);
+      end
+    end
+    if (offers_behind - offers_before != BEHIND_TRIALS) begin
+      $fatal(1, "tb_pkt[%0d]: %0d of %0d suppressed frames offered behind records", TONES,
+             offers_behind - offers_before, BEHIND_TRIALS);
+    end
+    $display("tb_pkt[%0d]: suppressed behind records passed, %0d frames checked", TONES,
+             frames_checked - checked_before);
+  endtask
+
   // Reset in the middle of a frame on the stream
   task automatic run_reset();
     int unsigned checked_before;
@@ -977,6 +1073,8 @@ module tb_pkt_env
     windows_left     = 0;
     ready_percent    = 100;
     stall_phase      = 1'b0;
+    hold_at_tail     = 1'b0;
+    offers_behind    = 0;
     next_frame       = 0;
     pending          = 1'b0;
     sending          = 1'b0;
@@ -1016,6 +1114,8 @@ module tb_pkt_env
     run_phase("rapid windows", RAPID_WINDOWS, RAPID_PERIOD, 50, 1'b1, 1'b0);
     period_jitter = 0;
     run_choice();
+    run_held();
+    run_behind();
     if (next_frame != frame_total) begin
       $fatal(1, "tb_pkt[%0d]: %0d of %0d windows run", TONES, next_frame, frame_total);
     end

@@ -1228,6 +1228,7 @@ module tb_regs_env
     bit error;
     longint done_cycle;
     entry_t entry;
+    entry_t other;
     $display("tb_regs %s: tone table", name);
     reset_with_access(1'b1, entry_address(1, 3, 0), 32'hA5A5_1234, rdata, error);
     check(!error, "word 0 write in cycle 0");
@@ -1271,6 +1272,26 @@ module tb_regs_env
     write_ok(entry_address(1, 5, 1), {27'h7FF_FFFF, entry.enable, 1'b1, 3'(entry.amp)});
     table_model[1][5] = entry;
     check_entry(1, 5);
+
+    // Keep the held word across other accesses between the two words
+    entry = random_entry();
+    other = random_entry();
+    write_ok(entry_address(1, 9, 0), {16'(entry.offset), 16'(entry.w)});
+    read_expect(CONFIG, {8'd8, 8'd16, 16'(TONES)});
+    write_ok(N_NEXT, 1040);
+    read_expect(N_NEXT, 1040);
+    check_entry(1, 5);
+    check_entry(0, 9);
+    expect_reject(1'b1, entry_address(0, 9, 0), ~{16'(entry.offset), 16'(entry.w)}, 4'hF, E_TABLE);
+
+    // Write a second entry from the same held word
+    write_ok(entry_address(1, 7, 1), {27'h0, other.enable, 1'b0, 3'(other.amp)});
+    table_model[1][7] = '{w: entry.w, offset: entry.offset, amp: other.amp, enable: other.enable};
+    read_expect(HEADROOM, 4);
+    write_ok(entry_address(1, 9, 1), {27'h7FF_FFFF, entry.enable, 1'b1, 3'(entry.amp)});
+    table_model[1][9] = entry;
+    check_entry(1, 9);
+    check_entry(1, 7);
   endtask
 
   // Commit and stage, then land at a start from idle
