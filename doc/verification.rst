@@ -1278,11 +1278,11 @@ The first 23 commands added M231 to M288. Six of those faults did not compile. M
 
 ``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. ``tbx_result_buf`` has two drawable lines only. The table now holds 241 faults.
 
-Of the 73 capture rows, 62 are caught by their unit testbench. M229 is caught only by the event store's own assertion that the header counts settle by t_r, because the flag that it changes feeds nothing else. Eight survivors are proved equivalent as described below, and three survive:
+Of the 73 capture rows, 65 are caught by their unit testbench. M229 is caught only by the event store's own assertion that the header counts settle by t_r, because the flag that it changes feeds nothing else. Eight are proved equivalent as described below. Three survived their testbenches at first, and each got the stimulus that catches it:
 
-* M252 drops the reset of the frame builder's pending-records flag, which then never holds back a take. A take can differ only when a window frame is offered while the records of the one before are still passing, and no run of the frame builder testbench tells the two copies apart. Whether the demodulators' timing rules it out has not been proved.
-* M261 enables a frame-store RAM on a top-row write as well, and the top row's index wraps to RAM row 0 of the bank, so the write lands there too. It corrupts a beat only when the store holds more than 48 of its 51 beats at 64 tones (768 of 771 at 1,024 tones), and the frame builder testbench does not fill it that far. It needs a stall of the stream over a whole tracked frame.
-* M265 loads the held word 0 of a table entry on every completed access, so any access between the two words of a table write changes the entry that word 1 writes. The register testbench never puts an access between the two words.
+* M252 drops the reset of the frame builder's pending-records flag, which then never holds back a take. The frame builder testbench now offers a suppressed EVENTS-mode frame at t_r + 1 while the records of a frame taken late are still arriving, which the demodulators' timing allows, and the mutant takes it at once.
+* M261 enables a frame-store RAM on a top-row write as well, and the top row's index wraps to RAM row 0 of the bank, so the write lands there too. It corrupts a beat only when the store holds more than 48 of its 51 beats at 64 tones (768 of 771 at 1,024 tones). The frame builder testbench now stalls the stream after a reset until a whole record format 1 frame waits in the store.
+* M265 loads the held word 0 of a table entry on every completed access, so any access between the two words of a table write changes the entry that word 1 writes. The register testbench now places reads, writes and a rejected word 0 write between the two words.
 
 The capture rows were run with ``scripts/run_mutants.py --only``, three at a time, in 239 s of wall time and 692 s of CPU, about 9.5 s a row with the shared vectors of seven unit testbenches. ``make mutants`` grows by about that much, and the counts of the older rows below are those of their last full run, less the fourteen rows whose lines the capture changes removed.
 
@@ -1292,13 +1292,13 @@ The capture rows were run with ``scripts/run_mutants.py --only``, three at a tim
    * - Outcome
      - Faults
    * - caught by its test
-     - 206
+     - 209
    * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
      - 30 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M115, M119, M175, M176, M163, M164, M156, M201, M227, M228, M231, M234, M236, M237, M239, M272)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
    * - survived
-     - 3 (M252, M261, M265)
+     - 0
 
 ``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, ``PROOF_JOBS`` at a time (3 by default) with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. On release 1.1 (commit ``b23c0ec``, whose RTL, macro models, table and proof configurations are those of the release) it proved all 24 in 80 minutes, three at a time on a machine shared with other jobs. The longest were M52 (42 minutes), M85 (34), M84 (28) and M105 (23). M04 is proved on the package's clamp function alone, for every argument, since both the front end and the analysis bank call it, and it takes seconds. The run takes too long for CI, so it runs before a release. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
 
