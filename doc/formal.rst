@@ -281,7 +281,7 @@ Every harness holds reset in the first cycle and releases it for good. The other
    * - ``tbx_regs``
      - an APB4 master (setup phase, then an access phase held with its request until ``pready``), a legal sequencer state, all other inputs free
    * - ``tbx_time``
-     - a start or an arm only while ``start_allowed``, never a start with a stop or an arm with a disarm, a delay of at least ``DELAY_MIN``, legal window lengths and load times, the pulse input and the tracking requests free
+     - a start or an arm only while ``start_allowed``, never a start with a stop or an arm with a disarm, a delay of at least ``DELAY_MIN``, legal window lengths and load times, the capture setting held at zero (the sequencer only copies it into the descriptors and the status, and left free its three flops made the cancel proof miss its limit, where it takes 4 s without them), the pulse input and the tracking requests free
    * - ``tbx_pps``
      - the settings fixed from reset as constants, PPS enabled no earlier than three cycles after reset, a miss limit of 0 to 3, counter loads in any cycle to any multiple of 16 below 4,096, the pulse input free
    * - ``tbx_pkt``

@@ -57,6 +57,14 @@ module tbx_time_formal
     end
   end
 
+  // Hold the capture setting at zero
+  // The sequencer only copies it into the descriptors and the status, and no control path reads
+  // it. Left free, its three flops made PDR miss the cancel proof's limit, where it took 4 s
+  // without them.
+  always_comb begin
+    assume (req.capture_next == '0);
+  end
+
 `ifdef CHECK_CANCEL
   // Hand over changes as the register file's change control does
   // Each assumption is proved there, in the protocol task of the register file.
