@@ -110,7 +110,7 @@ Every figure below names the make target that measured it. The simulation figure
 | Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | 99.4% of lines, 98.4% of branches, 36 of 36 cover points (24 on the tracking loop), every unit testbench and 64-tone case built with random start values (121 runs) | `make coverage` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.9% of branches, 47 of 47 cover points (24 on the tracking loop and 11 on capture), every unit testbench and 64-tone case built with random start values (139 runs) | `make coverage` |
 | Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 17 of 17 pass, the four of the tracking-change protocol among them; the longest, the frame builder's stream proof (record format 0) and the demodulator's, in 129 s each, four at a time in the CI run | `make formal` |
 | Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 182 faults (96 new on the lines changed since release 1.0): 156 caught, 24 proved equivalent, 2 waived (M10, M22), 0 survived; `make mutant-proofs` proved all 24 again | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +2.9 ps (415,076 cells), 1,024 tones +14.5 ps (1,771,006 cells) | `make synth-small`, `make synth-product` |
@@ -125,6 +125,7 @@ Every figure below names the make target that measured it. The simulation figure
 - The event store, the frame order of the two kinds and the capture region have no formal proof. They are checked in simulation only (unit testbenches of `tbx_event` and `tbx_pkt`, assertions, and the top-level cases). The frame builder's proofs run with the event inputs tied off, so they cover window frames only.
 - There are no cover points of the capture phases and transitions in `make coverage`, only of what the ports and frames show (output selects, empty and full event frames, truncated, flagged and coincident events, vetoed and lost counts, event frame drops). A retuned event needs 1,024 tones, which `make coverage` does not build, so `capture_across_landing_1024` requires one instead.
 - `make mutant-proofs` was not run on this tree. The miter of M62 still uses the frame builder's ports of release 1.1, and the configs of the proved rows were not checked against the renamed stage signals of the loop apart from M115. Fourteen rows left the table because the capture change rewrote their lines (M33, M35, M108, M109, M112, M113, M116, M118, M142, M145, M152, M196, M200, M203).
+- The capture draw of seeded faults (`doc/verification.rst`, Mutants) has no row on the capture lines of `tbx_pkg` and `tbx_top`, whose test would be a top-level capture case. `tbx_regs` has no control row from the first operator list on its changed lines, because both drawn faults did not compile, and `tbx_counters` has one datapath row.
 - Once the stored peak of a pulse has saturated at 65,535, a later larger deviation still moves the peak position, and a window with no triggers next to a heavy one is marked coincident, so one hit can mark up to three windows. Both follow the specification.
 - At 1,024 tones the parameter RAM of `tbx_pulse` (34 bits a word) maps to the 2048x39 macro and fills an eighth of it, and the six event sub-banks fill half of a 256x128 macro each, because the RAM wrapper has no closer shape.
 - The pulse-detection figure is taken on measurements fed to `tbx_pulse`, not through the converters and the banks. The top-level capture cases run pulses through the resonator plant but are too short for the figure.
