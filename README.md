@@ -111,8 +111,8 @@ Every figure below names the make target that measured it. The simulation figure
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
 | RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.9% of branches, 47 of 47 cover points (24 on the tracking loop and 11 on capture), every unit testbench and 64-tone case built with random start values (139 runs) | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 17 of 17 pass, the four of the tracking-change protocol among them; the longest, the frame builder's stream proof (record format 0) and the demodulator's, in 129 s each, four at a time in the CI run | `make formal` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 182 faults (96 new on the lines changed since release 1.0): 156 caught, 24 proved equivalent, 2 waived (M10, M22), 0 survived; `make mutant-proofs` proved all 24 again | `make mutants`, `make mutant-proofs` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 17 of 17 pass, the four of the tracking-change protocol among them; the longest, the demodulator's, in 225 s and the frame builder's stream proof (record format 0) in 166 s, four at a time in the CI run | `make formal` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 241 faults (73 new on the lines of the capture mode): 209 caught, 30 proved equivalent, 2 waived (M10, M22), 0 survived. `make mutant-proofs` proved the 24 proofs of release 1.1 on release 1.1, and the 8 new proofs were run one by one by `scripts/prove_mutant.py` on this tree | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +2.9 ps (415,076 cells), 1,024 tones +14.5 ps (1,771,006 cells) | `make synth-small`, `make synth-product` |
 | Layout of the 12 units of `tbx_top` at 64 tones, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 12 units: every net routed, no DRC violation; worst setup slack 41.2 ps (`tbx_anly`, WC), worst hold slack 0.7 ps (`tbx_demod`, BC); `tbx_adcfe` is laid out with a 10 ps hold margin, without which it missed hold at BC by 1.4 ps | `make pnr`, `make pnr-summary` |
 | Joined timing of the routed units | no negative setup or hold slack | met: worst setup 78.1 ps (WC, `u_time/cs_first` to `prdata[21]`), worst hold 0.7 ps (BC, inside `u_demod`) | `make pnr-joined` |
@@ -151,8 +151,8 @@ Every figure below names the make target that measured it. The simulation figure
 - `monitor-switch` places every monitor settings write at its frame from the testbench's view of the record stream into the monitor, an internal signal of `tbx_top`. It does not check `GLITCHES` after such a write, and it runs only from reset on the RTL.
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
-- The four longest proofs (the frame builder's stream and order proofs, the demodulator and the PPS qualifier) took 63 s to 129 s of their 240 s limit in one CI run and 107 s to 219 s in the next, on the same idle machine with four proofs at a time. The two slowest are close to their limit.
-- CI passed from a clean clone with an empty HOME in 865 s on this 8-core machine with no other job running (lint 41 s, test 706 s, elab 10 s, coverage 863 s, formal 141 s and mutants 793 s side by side, 6,311 s of CPU), and in 1,007 s (7,468 s of CPU) on the last commit, which changed only the PDR engine options and the docs. It needs the machine to itself: at a load of 15 to 45 from other jobs the four longest proofs ran past their limit. An earlier run of the release tree failed when the sequencer's cancel proof ran past its limit, because PDR's anytime schedule shares time between properties by the clock. Every PDR proof now runs without the schedule (`doc/formal.rst`). The mutants start late in the schedule, once the suites release their slots.
+- The four longest proofs (the demodulator, the frame builder's stream and order proofs and the PPS qualifier) took 93 s to 225 s of their 240 s limit in the CI run of this tree, on an idle machine with four proofs at a time, and 63 s to 219 s in the CI runs of release 1.1. The demodulator's bounded proof, at 225 s, is close to its limit, and a busy machine can push it over.
+- CI passed from a clean clone with an empty HOME in 1,183 s on this 8-core machine with no other job running (lint 57 s, test 1,007 s, elab 11 s, coverage 1,183 s, formal 225 s and mutants 1,092 s side by side, 9,053 s of CPU), against 865 s to 1,007 s on release 1.1. Nothing was cut for it. It needs the machine to itself: at a load of 15 to 45 from other jobs the four longest proofs ran past their limit, and the sequencer's cancel proof, which takes 4 s, missed its limit until the sequencer harness held the capture setting at zero (`doc/formal.rst`). Every PDR proof runs without PDR's anytime schedule. The mutants start late in the schedule, once the suites release their slots.
 - `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, took 80 minutes with three proofs at a time on a loaded machine (the longest, M52, 42 minutes) and is not part of CI.
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only. M201 is proved on the tone estimator alone, and that `tbx_track` stores and returns its estimate unchanged rests on reading the code.
