@@ -158,10 +158,10 @@ def candidate_lines(path, second=False):
             yield number, kind, text, new + text[len(code):]
 
 
-def shuffled(items, seed):
+def shuffled(items, seed, work):
     joined = "\n".join(items) + "\n"
     source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
-    seed_file = pathlib.Path("build/mutants/seed")
+    seed_file = work / "seed"
     seed_file.parent.mkdir(parents=True, exist_ok=True)
     seed_file.write_bytes(source)
     result = subprocess.run(["shuf", f"--random-source={seed_file}"], input=joined, capture_output=True,
@@ -175,6 +175,8 @@ def main():
     parser.add_argument("--refused", type=pathlib.Path, default=pathlib.Path("dv/mutants/refused.tsv"),
                         help="lines whose fault did not compile, never drawn again")
     parser.add_argument("--seed", default="tabuaeran")
+    parser.add_argument("--work", type=pathlib.Path, default=pathlib.Path("build/mutants"),
+                        help="folder for the random source of shuf")
     parser.add_argument("--count", type=int, required=True, help="rows to add")
     parser.add_argument("--kind", choices=["control", "datapath"], help="draw only this kind")
     parser.add_argument("--since", help="draw only lines added since this revision")
@@ -213,8 +215,8 @@ def main():
     control_share = (args.count + 1) // 2
     if args.kind:
         control_share = args.count if args.kind == "control" else 0
-    picked = shuffled(pools["control"], args.seed)[:control_share]
-    picked += shuffled(pools["datapath"], args.seed)[:args.count - len(picked)]
+    picked = shuffled(pools["control"], args.seed, args.work)[:control_share]
+    picked += shuffled(pools["datapath"], args.seed, args.work)[:args.count - len(picked)]
     if len(picked) < args.count:
         print(f"only {len(picked)} lines could be drawn")
         return 1
