@@ -1,5 +1,6 @@
 # Frame builder and its mutant side by side at 64 tones, outputs compared by induction over an
-# invariant that holds every register equal but the mutated take flag
+# invariant that holds every register equal but the mutated take flag. The frame store is read
+# once, from the design, because the mutant does not change it.
 
 [options]
 mode prove
@@ -11,7 +12,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D TBX_SMALL -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv gold_pkt.sv gate_pkt.sv M62_miter.sv --top tbx_pkt_miter
+read_slang -D TBX_SMALL -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv gold_pkt.sv gate_pkt.sv M62_miter.sv --top tbx_pkt_miter
 prep -top tbx_pkt_miter
 memory_map
 opt -fast
@@ -20,6 +21,7 @@ async2sync
 [files]
 tbx_pkg.sv gold/rtl/tbx_pkg.sv
 tbx_ram_sp.sv gold/rtl/tbx_ram_sp.sv
+tbx_pkt_fifo.sv gold/rtl/tbx_pkt_fifo.sv
 gold_pkt.sv gold/rtl/tbx_pkt.sv
 gate_pkt.sv gate/rtl/tbx_pkt.sv
 M62_miter.sv
