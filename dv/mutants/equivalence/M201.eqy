@@ -2,7 +2,7 @@
 # the release's 20-bit estimate ports. The wrapper sign-extends the estimate in and reports
 # whether each estimate out is the sign extension of its low 20 bits, which holds trivially in
 # the design. The signals whose width follows the estimate are left unmatched, and the deep
-# strategy's induction covers the eleven stages from the estimate in to the estimate out.
+# strategy's induction covers the thirteen stages from the estimate in to the estimate out.
 
 [gold]
 write_file gold/track_tone_top.sv <<EOT
@@ -13,6 +13,7 @@ input logic clk,
 input track_cfg_t cfg,
 input logic measured,
 input logic decided,
+input logic window_track,
 input logic retune_window,
 input logic window_clean,
 input acc_result_t acc_1,
@@ -23,28 +24,30 @@ input logic [7:0] run_3,
 input logic signed [ETA_BITS-1:0] eta_re_3,
 input logic signed [ETA_BITS-1:0] eta_im_3,
 input logic enable_3,
+input logic pulse_10,
 output logic retune_3,
-output logic outlier_9,
-output logic reacquire_9,
-output logic bound_hit_11,
-output logic taken_11,
-output logic signed [19:0] estimate_11,
-output logic signed [TRACK_OFFSET_BITS-1:0] applied_14,
-output logic signed [TRACK_OFFSET_BITS-1:0] decided_14,
-output logic signed [19:0] estimate_14,
-output logic [7:0] run_14,
-output logic estimate_11_fits,
-output logic estimate_14_fits
+output logic signed [MEASURE_BITS-1:0] target_8,
+output logic outlier_11,
+output logic reacquire_11,
+output logic bound_hit_13,
+output logic taken_13,
+output logic signed [19:0] estimate_13,
+output logic signed [TRACK_OFFSET_BITS-1:0] applied_16,
+output logic signed [TRACK_OFFSET_BITS-1:0] decided_16,
+output logic signed [19:0] estimate_16,
+output logic [7:0] run_16,
+output logic estimate_13_fits,
+output logic estimate_16_fits
 );
 logic signed [TRACK_ESTIMATE_BITS-1:0] wide_3;
-logic signed [TRACK_ESTIMATE_BITS-1:0] wide_11;
-logic signed [TRACK_ESTIMATE_BITS-1:0] wide_14;
+logic signed [TRACK_ESTIMATE_BITS-1:0] wide_13;
+logic signed [TRACK_ESTIMATE_BITS-1:0] wide_16;
 assign wide_3 = estimate_3;
-assign estimate_11 = wide_11[19:0];
-assign estimate_14 = wide_14[19:0];
-assign estimate_11_fits = wide_11 == TRACK_ESTIMATE_BITS'(estimate_11);
-assign estimate_14_fits = wide_14 == TRACK_ESTIMATE_BITS'(estimate_14);
-tbx_track_tone u_tone (.estimate_3(wide_3), .estimate_11(wide_11), .estimate_14(wide_14), .*);
+assign estimate_13 = wide_13[19:0];
+assign estimate_16 = wide_16[19:0];
+assign estimate_13_fits = wide_13 == TRACK_ESTIMATE_BITS'(estimate_13);
+assign estimate_16_fits = wide_16 == TRACK_ESTIMATE_BITS'(estimate_16);
+tbx_track_tone u_tone (.estimate_3(wide_3), .estimate_13(wide_13), .estimate_16(wide_16), .*);
 endmodule
 EOT
 read_slang gold/rtl/tbx_pkg.sv gold/rtl/tbx_track_tone.sv gold/track_tone_top.sv --top track_tone_top
@@ -60,6 +63,7 @@ input logic clk,
 input track_cfg_t cfg,
 input logic measured,
 input logic decided,
+input logic window_track,
 input logic retune_window,
 input logic window_clean,
 input acc_result_t acc_1,
@@ -70,28 +74,30 @@ input logic [7:0] run_3,
 input logic signed [ETA_BITS-1:0] eta_re_3,
 input logic signed [ETA_BITS-1:0] eta_im_3,
 input logic enable_3,
+input logic pulse_10,
 output logic retune_3,
-output logic outlier_9,
-output logic reacquire_9,
-output logic bound_hit_11,
-output logic taken_11,
-output logic signed [19:0] estimate_11,
-output logic signed [TRACK_OFFSET_BITS-1:0] applied_14,
-output logic signed [TRACK_OFFSET_BITS-1:0] decided_14,
-output logic signed [19:0] estimate_14,
-output logic [7:0] run_14,
-output logic estimate_11_fits,
-output logic estimate_14_fits
+output logic signed [MEASURE_BITS-1:0] target_8,
+output logic outlier_11,
+output logic reacquire_11,
+output logic bound_hit_13,
+output logic taken_13,
+output logic signed [19:0] estimate_13,
+output logic signed [TRACK_OFFSET_BITS-1:0] applied_16,
+output logic signed [TRACK_OFFSET_BITS-1:0] decided_16,
+output logic signed [19:0] estimate_16,
+output logic [7:0] run_16,
+output logic estimate_13_fits,
+output logic estimate_16_fits
 );
 logic signed [TRACK_ESTIMATE_BITS-1:0] wide_3;
-logic signed [TRACK_ESTIMATE_BITS-1:0] wide_11;
-logic signed [TRACK_ESTIMATE_BITS-1:0] wide_14;
+logic signed [TRACK_ESTIMATE_BITS-1:0] wide_13;
+logic signed [TRACK_ESTIMATE_BITS-1:0] wide_16;
 assign wide_3 = estimate_3;
-assign estimate_11 = wide_11[19:0];
-assign estimate_14 = wide_14[19:0];
-assign estimate_11_fits = wide_11 == TRACK_ESTIMATE_BITS'(estimate_11);
-assign estimate_14_fits = wide_14 == TRACK_ESTIMATE_BITS'(estimate_14);
-tbx_track_tone u_tone (.estimate_3(wide_3), .estimate_11(wide_11), .estimate_14(wide_14), .*);
+assign estimate_13 = wide_13[19:0];
+assign estimate_16 = wide_16[19:0];
+assign estimate_13_fits = wide_13 == TRACK_ESTIMATE_BITS'(estimate_13);
+assign estimate_16_fits = wide_16 == TRACK_ESTIMATE_BITS'(estimate_16);
+tbx_track_tone u_tone (.estimate_3(wide_3), .estimate_13(wide_13), .estimate_16(wide_16), .*);
 endmodule
 EOT
 read_slang gate/rtl/tbx_pkg.sv gate/rtl/tbx_track_tone.sv gate/track_tone_top.sv --top track_tone_top
@@ -99,8 +105,8 @@ prep -top track_tone_top
 memory_map
 
 [match track_tone_top]
-gold-nomatch /^(wide_(3|11|14)|u_tone\.(estimate_\w+|target_limited_10|update_limited_10|update_10|step_9|diff_8|base_q|distance_12|threshold|jump_13|step_limit|bound|move_(up|down|jump)_13))\b/
-gate-nomatch /^(wide_(3|11|14)|u_tone\.(estimate_\w+|target_limited_10|update_limited_10|update_10|step_9|diff_8|base_q|distance_12|threshold|jump_13|step_limit|bound|move_(up|down|jump)_13))\b/
+gold-nomatch /^(wide_(3|13|16)|u_tone\.(estimate_\w+|target_limited_12|update_limited_12|update_12|step_11|diff_8|diff_q|base_q|distance_14|threshold|jump_15|step_limit|bound|move_(up|down|jump)_15))\b/
+gate-nomatch /^(wide_(3|13|16)|u_tone\.(estimate_\w+|target_limited_12|update_limited_12|update_12|step_11|diff_8|diff_q|base_q|distance_14|threshold|jump_15|step_limit|bound|move_(up|down|jump)_15))\b/
 
 [strategy sat]
 use sat
@@ -108,4 +114,4 @@ depth 2
 
 [strategy deep]
 use sat
-depth 13
+depth 15
