@@ -16,7 +16,7 @@ EQUIV_TOOL := eqcheck
 
 # Units of tbx_top, laid out one by one at 64 tones
 PNR_UNITS ?= tbx_reset_sync tbx_qmon tbx_time tbx_csum tbx_adcfe tbx_regs tbx_pkt \
-             tbx_tone tbx_demod tbx_track tbx_anly tbx_synth
+             tbx_tone tbx_demod tbx_track tbx_pulse tbx_event tbx_anly tbx_synth
 PNR_JOBS ?= 2
 PNR_NETLIST := $(abspath $(SYNTH_DIR)/small/tbx_top.v)
 
@@ -56,8 +56,8 @@ $(PNR_NETLIST):
 	$(MAKE) synth-small
 
 # Lay out every unit, PNR_JOBS at a time and the largest first, then collect the results
-PNR_ORDER = $(filter $(PNR_UNITS),tbx_synth tbx_anly tbx_demod tbx_tone tbx_track tbx_regs tbx_qmon tbx_pkt) \
-            $(filter-out tbx_synth tbx_anly tbx_demod tbx_tone tbx_track tbx_regs tbx_qmon tbx_pkt,$(PNR_UNITS))
+PNR_LARGEST = tbx_synth tbx_anly tbx_demod tbx_tone tbx_track tbx_pulse tbx_regs tbx_qmon tbx_pkt tbx_event
+PNR_ORDER = $(filter $(PNR_UNITS),$(PNR_LARGEST)) $(filter-out $(PNR_LARGEST),$(PNR_UNITS))
 
 pnr: $(PNR_NETLIST)
 	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time with $(FLOW_THREADS) threads each"
@@ -118,7 +118,7 @@ pnr-joined: $(ROUTED_NETLIST)
 	@$(PYTHON) scripts/joined_summary.py $(JOINED_DIR) | tee $(JOINED_DIR)/summary.txt; exit $${PIPESTATUS[0]}
 
 # Gate-level runs of top-level cases, from unknown register values
-GATE_CASES ?= loopback_basic track_mode_cycle
+GATE_CASES ?= loopback_basic track_mode_cycle capture_events_single
 GATE_NETLIST ?= $(PNR_NETLIST)
 GATE_RUN ?= synth
 GATE_CELLS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v

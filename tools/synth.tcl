@@ -57,7 +57,8 @@ read_rtl -top tbx_top {*}$read_options {*}$sources
 # Keep each unit with the ports of its source, so that it can be laid out alone
 if {"keep" in $options} {
   set_keep_hierarchy -ports {tbx_reset_sync tbx_regs tbx_time tbx_tone tbx_csum tbx_synth
-                             tbx_adcfe tbx_anly tbx_demod tbx_track tbx_qmon tbx_pkt}
+                             tbx_adcfe tbx_anly tbx_demod tbx_track tbx_pulse tbx_event
+                             tbx_qmon tbx_pkt}
 }
 link_design tbx_top
 read_sdc syn/constraints.sdc
