@@ -112,6 +112,7 @@ module tbx_time_idle_on_miter
       assert (gold.epoch == gate.epoch);
       assert (gold.epoch_inc == gate.epoch_inc);
       assert (gold.n_active == gate.n_active);
+      assert (gold.capture == gate.capture);
       assert (gold.landed == gate.landed);
       assert (gold.settings_landed == gate.settings_landed);
       assert (gold.win_start == gate.win_start);
