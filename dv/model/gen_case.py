@@ -14,6 +14,8 @@ from tbx_model import BlockModel, joint_period  # noqa: E402
 from tbx_model.case import expand_tracking, load_case  # noqa: E402
 from tbx_model.channel_gain import CENTRE, measured_gains  # noqa: E402
 from tbx_model.control import CAPTURE_COUNTERS, CAPTURE_PAGE, CAPTURE_REGION, NAMES, REGISTERS, Access  # noqa: E402
+from tbx_model.model import PULSE_GATES  # noqa: E402
+from tbx_model.monitor import GLITCH, SUBSTITUTED  # noqa: E402
 from tbx_model.noise import ready_pattern  # noqa: E402
 from tbx_model.plant import write_plants, write_pulses  # noqa: E402
 
@@ -172,6 +174,66 @@ def capture_report(case, model):
     return lines
 
 
+# Marks that a pulse gate keeps from each unit, keyed by window sequence number and tone
+def loop_marks(model):
+    marks = {"outlier": set(), "re-acquisition": set(), "tracking landing": set()}
+    for entry in model.completed:
+        sequence = entry["window"].sequence
+        for name, key in (("outlier", "outliers"), ("re-acquisition", "reacquires")):
+            for tone in np.nonzero(entry.get(key, ()))[0].tolist():
+                marks[name].add((sequence, tone))
+    marks["tracking landing"] = set(model.control.track_landings)
+    return marks
+
+
+def monitor_marks(model):
+    marks = {"glitch flag": set(), "substitution": set()}
+    for entry in model.completed:
+        if "monitor_flags" not in entry or entry.get("pulse") is None:
+            continue
+        sequence = entry["window"].sequence
+        for tone in np.nonzero(entry["pulse"])[0].tolist():
+            bits = int(entry["monitor_flags"][tone])
+            if bits & GLITCH:
+                marks["glitch flag"].add((sequence, tone))
+            if bits & SUBSTITUTED:
+                marks["substitution"].add((sequence, tone))
+    return marks
+
+
+GATE_MARKS = {"loop": loop_marks, "monitor": monitor_marks}
+
+
+def describe_marks(marks):
+    return ", ".join(f"{len(found)} {name}{'s' if len(found) != 1 else ''}" for name, found in marks.items())
+
+
+# Run the model again without each pulse gate that the case names, and refuse the case unless the gate matters
+def check_pulse_gates(case, accesses, ready, model):
+    """The case must give the gate something to hold back: the run without it predicts at least one mark that
+    the gated run does not. For the monitor only marks on pulse records count."""
+    names = case.get("pulse_gate_checks") or []
+    unknown = [name for name in names if name not in GATE_MARKS]
+    if unknown:
+        raise CaseError(f"unknown pulse gate {' '.join(map(str, unknown))} in pulse_gate_checks, "
+                        f"expected {' or '.join(PULSE_GATES)}")
+    lines = []
+    for name in names:
+        gates = tuple(gate for gate in PULSE_GATES if gate != name)
+        ungated = BlockModel(case["tones"], case["cycles"], copy.deepcopy(accesses), case["converter"], ready=ready,
+                             seed=case["seed"], progress=None, pps=case["pps"], pulse_gates=gates).run()
+        gated_marks = GATE_MARKS[name](model)
+        ungated_marks = GATE_MARKS[name](ungated)
+        extra = {kind: ungated_marks[kind] - gated_marks[kind] for kind in gated_marks}
+        lines.append(f"pulse gate of the {name}: with it {describe_marks(gated_marks)}, without it "
+                     f"{describe_marks(ungated_marks)}, {describe_marks(extra)} only without it")
+        if not any(extra.values()):
+            raise CaseError(f"the {name}'s pulse gate changes nothing in this case: the model without it predicts "
+                            f"no {' or '.join(extra)} that the gated run does not, so the case cannot tell the gate "
+                            f"from its absence")
+    return lines
+
+
 # Report and check what the loop did
 def tracking_report(case, model):
     control = model.control
@@ -270,6 +332,7 @@ def generate(case_path, out_dir, quiet=False):
     check_expectations(model.control.accesses)
     if "channel_gains" in case["converter"]:
         check_channel_gains(case, reference_accesses, ready, model, say)
+    gate_lines = check_pulse_gates(case, reference_accesses, ready, model)
     os.makedirs(out_dir, exist_ok=True)
 
     # Write bus transfers
@@ -359,7 +422,7 @@ def generate(case_path, out_dir, quiet=False):
         f"unchecked reads: {sum(1 for access in model.control.accesses if not access.write and access.mask == 0)}",
         f"counter loads at cycle: {' '.join(str(load['cycle']) for load in model.control.pps.loads) or 'none'}",
         f"old DAC samples held at zero after a load: {model.transient_samples}",
-    ] + tracking_report(case, model) + capture_report(case, model)
+    ] + tracking_report(case, model) + capture_report(case, model) + gate_lines
     with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     for line in lines[2:]:

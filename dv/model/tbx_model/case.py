@@ -223,7 +223,7 @@ def prepare_case(case):
             "ready": case.get("ready", {"percent": 100}), "description": case.get("description", ""),
             "counter_reads": case.get("counter_reads", True), "pps": expand_pulses(case.get("pps"), seed),
             "tracking": case.get("tracking"), "capture": case.get("capture"),
-            "capture_expect": case.get("capture_expect")}
+            "capture_expect": case.get("capture_expect"), "pulse_gate_checks": case.get("pulse_gate_checks", [])}
 
 
 # Write the per-tone capture setup from the case's capture object

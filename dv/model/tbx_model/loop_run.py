@@ -158,14 +158,17 @@ class LoopRun:
         settings = value_at(control.loop_settings_changes, drain, track.Settings())
         result = self.loop.take(tag, entry["after_land"])
         pulse = self._capture(entry, result, settings)
+        gated = pulse if "loop" in self.model.pulse_gates else None
         result = self.loop.measure(result, entry["i"], entry["q"], entry["saturated"], entry["flags"], tag, mode,
-                                   settings, self._held(drain), self._held(request), pulse)
+                                   settings, self._held(drain), self._held(request), gated)
         if tag.land and not result.landed:
             raise ValueError(f"window at index {window.start} carries a tracking landing that the loop does not "
                              f"expect")
         entry["offsets"] = np.array(result.offsets, dtype=np.int64)
         entry["retune"] = np.array(result.retune, dtype=bool)
         entry["measured"], entry["decided"] = result.measured, result.decided
+        entry["outliers"] = np.array(result.outliers, dtype=bool)
+        entry["reacquires"] = np.array(result.reacquires, dtype=bool)
         entry["loop_state"] = [self.loop.state_of(tone) for tone in range(self.tones)]
         for name, marks in zip(COUNTED, (result.outliers, result.reacquires, result.bound_hits)):
             for tone in np.nonzero(marks)[0].tolist():

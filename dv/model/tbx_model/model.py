@@ -155,6 +155,10 @@ def cover(low, high, size):
     return np.cumsum(difference[:-1]) > 0
 
 
+# Units that keep capture's pulse records out of their statistics
+PULSE_GATES = ("loop", "monitor")
+
+
 def monitor_settings(changes, low, high, sequence):
     """Monitor settings of a frame whose first record enters the monitor in a cycle from low to high. A write
     that completes in cycle c applies from entry cycle c + 1, so a write inside that range is ambiguous."""
@@ -169,7 +173,14 @@ def monitor_settings(changes, low, high, sequence):
 
 
 class BlockModel:
-    def __init__(self, tones, cycles, accesses, converter, ready=None, seed=1, noise=None, progress=print, pps=()):
+    def __init__(self, tones, cycles, accesses, converter, ready=None, seed=1, noise=None, progress=print, pps=(),
+                 pulse_gates=PULSE_GATES):
+        """pulse_gates names the units whose statistics capture's pulse records are kept from, loop and monitor
+        in the block. A run with one of them left out predicts what the block would do without that gate."""
+        unknown = set(pulse_gates) - set(PULSE_GATES)
+        if unknown:
+            raise ValueError(f"unknown pulse gate {' '.join(sorted(unknown))}")
+        self.pulse_gates = frozenset(pulse_gates)
         self.tones = tones
         self.cycles = cycles
         self.indices = (cycles + 1) // 2 + 64
@@ -519,7 +530,7 @@ class BlockModel:
             low = entry["request"] + 1 - MONITOR_SLACK
             high = entry["monitor_by"]
             flags = entry["flags"] | (entry["saturated"].astype(np.int64) << 3) | (entry["retune"].astype(np.int64) << 7)
-            pulse = entry.get("pulse")
+            pulse = entry.get("pulse") if "monitor" in self.pulse_gates else None
 
             # Leave the records to the run from the first frame that an observed write may reach
             if observed:
