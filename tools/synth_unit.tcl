@@ -68,4 +68,8 @@ report_worst_slack -max > $out_dir/slack.rpt
 report_tns -max >> $out_dir/slack.rpt
 report_checks -path_count 3 > $out_dir/paths.rpt
 report_results > $out_dir/summary.rpt
+# Time the paths from the cells that FROM names, such as a group of request flops
+if {[info exists ::env(FROM)]} {
+  report_checks -from [get_cells $::env(FROM)] -path_count 10 -format end > $out_dir/from.rpt
+}
 puts "synth-unit: done"
