@@ -1,16 +1,18 @@
-# PPS qualifier against a reference on absolute times, period 24, bounded (BMC depth 26)
+# PPS qualifier against a reference on absolute times, period 24
+# The properties are unbounded (k-induction of depth 8) and the cover runs to 26 cycles.
 
 [tasks]
 prove
 reach
 
 [options]
-prove: mode bmc
+prove: mode prove
+prove: depth 8
 reach: mode cover
-depth 26
+reach: depth 26
 
 [engines]
-prove: abc bmc3
+prove: smtbmc yices
 reach: smtbmc yices
 
 [script]

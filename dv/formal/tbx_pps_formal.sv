@@ -186,6 +186,26 @@ module tbx_pps_formal
     end
   end
 
+  // Helpers for the induction
+  // The reference and the qualifier agree on every register, and while locked the distance is the
+  // expected time less the count, close enough for the 34-bit compare to match the 64-bit one.
+  always_comb begin
+    if (rst_n) begin
+      p_input_follows : assert (p == dut.pps_q && p_before == dut.pps_prev);
+      p_measuring_follows : assert (measuring == dut.tracking);
+      p_width_follows : assert (!measuring
+          || (high != '0 && 32'(high) + 32'(dut.width_left) == 32'(width)));
+      p_pulse_follows : assert (pulse_at == dut.pulse_time);
+      p_pulse_count : assert (!measuring || count == pulse_at + TIME_BITS'({high, 2'b00}));
+      p_lock_follows : assert (locked == dut.locked && misses == dut.misses);
+      p_distance_follows : assert (!locked || 34'(expected - count) == dut.distance);
+      p_gap_range : assert (!locked || (gap >= -64'sd256 && gap <= signed'(TIME_BITS'(period))));
+      p_flags_follow : assert (!locked
+          || (dut.upper_ok == (gap <= window_half) && dut.below == (gap < -window_half)));
+      p_window_follows : assert (!(locked && measuring) || dut.window_held == began_inside);
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
