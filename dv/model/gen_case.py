@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from tbx_model import BlockModel, joint_period  # noqa: E402
 from tbx_model.case import expand_tracking, load_case  # noqa: E402
 from tbx_model.channel_gain import CENTRE, measured_gains  # noqa: E402
+from tbx_model.capture import BOTH, EVENTS, WINDOWS  # noqa: E402
 from tbx_model.control import CAPTURE_COUNTERS, CAPTURE_PAGE, CAPTURE_REGION, NAMES, REGISTERS, Access  # noqa: E402
 from tbx_model.model import PULSE_GATES  # noqa: E402
 from tbx_model.monitor import GLITCH, SUBSTITUTED  # noqa: E402
@@ -101,6 +102,32 @@ def write_dac(path, model, cycles):
     with open(path, "w") as handle:
         for cycle in range(cycles):
             handle.write(text[32 * cycle:32 * cycle + 32] + "\n")
+
+
+# Outcome of each frame kind in kinds.txt
+FRAME_KINDS = {"sent": "expected", "uncertain": "maybe", "dropped": "dropped", "suppressed": "suppressed"}
+SELECT_NAMES = {WINDOWS: "WINDOWS", BOTH: "BOTH", EVENTS: "EVENTS"}
+
+
+def frame_kind(outcome, unpredictable=False):
+    if outcome is None:
+        return "none"
+    if unpredictable:
+        return "open"
+    return FRAME_KINDS[outcome]
+
+
+def write_kinds(path, model):
+    """One line a completed window: sequence number, epoch, capture on or off, output select, and what
+    becomes of its window frame and its event frame."""
+    with open(path, "w") as handle:
+        for entry in model.completed:
+            window = entry["window"]
+            state = entry.get("capture") or {"on": False, "select": (window.capture >> 4) & 3}
+            select = SELECT_NAMES.get(state["select"], str(state["select"]))
+            handle.write(f"{window.sequence} {window.epoch} {'on' if state['on'] else 'off'} {select} "
+                         f"{frame_kind(entry['output'], entry.get('unpredictable'))} "
+                         f"{frame_kind(entry.get('event_output'))}\n")
 
 
 # Write the plants, their pulses and the ADC words that the converter model must drive
@@ -382,6 +409,7 @@ def generate(case_path, out_dir, quiet=False):
         with open(os.path.join(out_dir, name), "w") as handle:
             for sequence, _, text in sorted(listed[outcome]):
                 handle.write(f"{sequence} {text}\n")
+    write_kinds(os.path.join(out_dir, "kinds.txt"), model)
     with open(os.path.join(out_dir, "windows.txt"), "w") as handle:
         for entry in model.completed:
             window = entry["window"]

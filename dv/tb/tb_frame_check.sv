@@ -36,15 +36,33 @@ module tb_frame_check #(
   localparam int EVENT_FRAME = 1;
   localparam int KINDS = 2;
 
+  // What the model makes of each frame of a window
+  typedef enum int {
+    KIND_EXPECTED,
+    KIND_MAYBE,
+    KIND_DROPPED,
+    KIND_SUPPRESSED,
+    KIND_NONE,
+    KIND_OPEN
+  } frame_kind_e;
+
+  typedef struct {
+    longint      epoch;
+    bit          capture;
+    string       select;
+    frame_kind_e frame[KINDS];
+  } window_kind_t;
+
   string   expected[longint];
   string   optional[longint];
   window_t windows[longint];
   bit      have_windows;
+  window_kind_t window_kinds[longint];
+  bit      have_kinds;
   longint  last_expected[KINDS];
   bit      received[longint];
   int      received_count[KINDS];
   logic [8 * HEADER_BYTES - 1:0] window_headers[longint];
-  int      listed_kinds[longint];
   longint  highest[KINDS];
   longint  previous[KINDS];
   longint  previous_key;
@@ -122,32 +140,123 @@ module tb_frame_check #(
     $fclose(fd);
   endfunction
 
-  // Note which kinds the model lists in each epoch
-  // The capture setting changes only at an epoch boundary. An epoch whose
-  // event frames are listed has capture on, and when none of its window
-  // frames is listed its output select is EVENTS and they are suppressed.
-  function automatic void list_kinds(ref string frames[longint]);
-    foreach (frames[key]) begin
-      longint sequence_number = key >>> 1;
-      longint epoch;
-      if (!windows.exists(sequence_number) || windows[sequence_number].epoch < 0) continue;
-      epoch = windows[sequence_number].epoch;
-      if (!listed_kinds.exists(epoch)) listed_kinds[epoch] = 0;
-      listed_kinds[epoch] = listed_kinds[epoch] | (1 << (key & 1));
+  // Name a frame kind as kinds.txt writes it
+  function automatic frame_kind_e parse_kind(string word, string path, int line_number);
+    case (word)
+      "expected":   return KIND_EXPECTED;
+      "maybe":      return KIND_MAYBE;
+      "dropped":    return KIND_DROPPED;
+      "suppressed": return KIND_SUPPRESSED;
+      "none":       return KIND_NONE;
+      "open":       return KIND_OPEN;
+      default:      $fatal(1, "tb_frame_check: %s line %0d has frame kind %s", path, line_number, word);
+    endcase
+    return KIND_NONE;
+  endfunction
+
+  // Load kinds.txt, what becomes of both frames of every window
+  function automatic int load_kinds(string path);
+    string line;
+    string words[$];
+    int line_number = 0;
+    int fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while ($fgets(line, fd) > 0) begin
+      window_kind_t entry;
+      line_number++;
+      if (blank_line(line)) continue;
+      split_words(line, words);
+      if (words.size() != 6)
+        $fatal(1, "tb_frame_check: %s line %0d has %0d fields, expected 6", path, line_number, words.size());
+      if (words[2] != "on" && words[2] != "off")
+        $fatal(1, "tb_frame_check: %s line %0d has capture %s", path, line_number, words[2]);
+      if (words[3] != "WINDOWS" && words[3] != "BOTH" && words[3] != "EVENTS")
+        $fatal(1, "tb_frame_check: %s line %0d has output select %s", path, line_number, words[3]);
+      entry.epoch = parse_int(words[1]);
+      entry.capture = words[2] == "on";
+      entry.select = words[3];
+      entry.frame[WINDOW_FRAME] = parse_kind(words[4], path, line_number);
+      entry.frame[EVENT_FRAME] = parse_kind(words[5], path, line_number);
+      window_kinds[parse_int(words[0])] = entry;
     end
+    $fclose(fd);
+    return window_kinds.num();
+  endfunction
+
+  // Check the kinds against the settings and the frame lists
+  // A window frame is suppressed exactly when capture is on in EVENTS mode,
+  // and an event frame exists only when capture is on in another mode. The
+  // lists hold exactly the frames that kinds.txt calls expected or maybe.
+  function automatic void check_kinds(string path);
+    foreach (window_kinds[sequence_number]) begin
+      window_kind_t entry = window_kinds[sequence_number];
+      bit suppress = entry.capture && entry.select == "EVENTS";
+      bit events = entry.capture && entry.select != "WINDOWS";
+      if (have_windows && !windows.exists(sequence_number))
+        $fatal(1, "tb_frame_check: %s lists window %0d, which windows.txt does not", path, sequence_number);
+      if (have_windows && windows[sequence_number].epoch != entry.epoch)
+        $fatal(1, "tb_frame_check: %s gives window %0d epoch %0d, windows.txt %0d", path, sequence_number,
+               entry.epoch, windows[sequence_number].epoch);
+      if ((entry.frame[WINDOW_FRAME] == KIND_SUPPRESSED) != suppress || entry.frame[WINDOW_FRAME] == KIND_NONE)
+        $fatal(1, "tb_frame_check: %s gives window %0d a window frame %s with capture %s in %s mode", path,
+               sequence_number, entry.frame[WINDOW_FRAME].name(), entry.capture ? "on" : "off", entry.select);
+      if ((entry.frame[EVENT_FRAME] == KIND_NONE) == events || entry.frame[EVENT_FRAME] == KIND_SUPPRESSED)
+        $fatal(1, "tb_frame_check: %s gives window %0d an event frame %s with capture %s in %s mode", path,
+               sequence_number, entry.frame[EVENT_FRAME].name(), entry.capture ? "on" : "off", entry.select);
+      for (int kind = 0; kind < KINDS; kind++) begin
+        longint key = frame_key(sequence_number, kind);
+        if ((entry.frame[kind] == KIND_EXPECTED) != expected.exists(key)
+            || (entry.frame[kind] == KIND_MAYBE) != optional.exists(key))
+          $fatal(1, "tb_frame_check: %s calls the %s of window %0d %s, but expected.txt %s it and maybe.txt %s it",
+                 path, kind_name(kind), sequence_number, entry.frame[kind].name(),
+                 expected.exists(key) ? "lists" : "omits", optional.exists(key) ? "lists" : "omits");
+      end
+    end
+    foreach (windows[sequence_number])
+      if (!window_kinds.exists(sequence_number))
+        $fatal(1, "tb_frame_check: window %0d of windows.txt is missing from %s", sequence_number, path);
+    foreach (expected[key])
+      if (!window_kinds.exists(key >>> 1))
+        $fatal(1, "tb_frame_check: expected.txt lists the %s of window %0d, which %s does not",
+               kind_name(int'(key & 1)), key >>> 1, path);
+    foreach (optional[key])
+      if (!window_kinds.exists(key >>> 1))
+        $fatal(1, "tb_frame_check: maybe.txt lists the %s of window %0d, which %s does not",
+               kind_name(int'(key & 1)), key >>> 1, path);
   endfunction
 
   // Tell whether a window may send a frame of a kind
-  // Without an epoch the window frame may always be sent, and the event frame
-  // only when the model lists it.
+  // Without kinds.txt the window frame may always be sent, and the event
+  // frame only when the model lists it.
   function automatic bit may_send(longint sequence_number, int kind);
     longint key = frame_key(sequence_number, kind);
-    int     kinds;
-    if (!windows.exists(sequence_number) || windows[sequence_number].epoch < 0)
+    if (!window_kinds.exists(sequence_number))
       return kind == WINDOW_FRAME || expected.exists(key) || optional.exists(key);
-    kinds = listed_kinds.exists(windows[sequence_number].epoch) ? listed_kinds[windows[sequence_number].epoch] : 0;
-    if (kind == EVENT_FRAME) return kinds[EVENT_FRAME];
-    return kinds != (1 << EVENT_FRAME);
+    return !(window_kinds[sequence_number].frame[kind] inside {KIND_SUPPRESSED, KIND_NONE});
+  endfunction
+
+  // Say why the model does not list a frame
+  function automatic string unlisted_reason(longint sequence_number, int kind);
+    if (!windows.exists(sequence_number) && !window_kinds.exists(sequence_number)) return "has no such window";
+    if (!window_kinds.exists(sequence_number))
+      return may_send(sequence_number, kind) ? "drops it" : "does not send it";
+    case (window_kinds[sequence_number].frame[kind])
+      KIND_DROPPED:    return "drops it";
+      KIND_SUPPRESSED: return "suppresses it in EVENTS mode";
+      KIND_NONE:       return $sformatf("sends none with capture %s in %s mode",
+                                        window_kinds[sequence_number].capture ? "on" : "off",
+                                        window_kinds[sequence_number].select);
+      default:         return "does not list it";
+    endcase
+  endfunction
+
+  // Tell whether a received frame is left unchecked
+  // With kinds.txt every window of the model is judged, and only a frame past
+  // them or one whose records the model cannot know is left alone. Without
+  // it, frames past the last listed one are left alone.
+  function automatic bit unjudged(longint sequence_number, int kind);
+    if (window_kinds.exists(sequence_number)) return window_kinds[sequence_number].frame[kind] == KIND_OPEN;
+    return sequence_number > last_expected[kind];
   endfunction
 
   // Load expected frames and windows
@@ -163,8 +272,13 @@ module tb_frame_check #(
     load_frames({dir, "/expected.txt"}, 1, expected);
     load_frames({dir, "/maybe.txt"}, 0, optional);
     have_windows = load_windows({dir, "/windows.txt"}, windows) >= 0;
-    list_kinds(expected);
-    list_kinds(optional);
+
+    // Read what the model makes of each window
+    // Every top-level case has kinds.txt. A unit vector set has no case
+    // description and may go without it.
+    have_kinds = load_kinds({dir, "/kinds.txt"}) >= 0;
+    if (have_kinds) check_kinds({dir, "/kinds.txt"});
+    else if (case_json().len() > 0) $fatal(1, "tb_frame_check: cannot open %s/kinds.txt", dir);
 
     // Open the capture of received frames
     begin
@@ -186,6 +300,21 @@ module tb_frame_check #(
     if (last_expected[EVENT_FRAME] >= 0)
       $display("tb_frame_check: %0d expected and %0d optional event frames up to sequence number %0d, E_max %0d",
                counts[EVENT_FRAME], optional_counts[EVENT_FRAME], last_expected[EVENT_FRAME], EVENT_LIMIT);
+    if (have_kinds) begin
+      automatic int capture_on = 0;
+      automatic int suppressing = 0;
+      automatic int dropped[KINDS] = '{0, 0};
+      foreach (window_kinds[sequence_number]) begin
+        capture_on += int'(window_kinds[sequence_number].capture);
+        suppressing += int'(window_kinds[sequence_number].frame[WINDOW_FRAME] == KIND_SUPPRESSED);
+        for (int kind = 0; kind < KINDS; kind++)
+          dropped[kind] += int'(window_kinds[sequence_number].frame[kind] == KIND_DROPPED);
+      end
+      $display("tb_frame_check: kinds of %0d windows, capture on in %0d, %0d window frames suppressed",
+               window_kinds.num(), capture_on, suppressing);
+      $display("tb_frame_check: %0d window frames and %0d event frames dropped for certain", dropped[WINDOW_FRAME],
+               dropped[EVENT_FRAME]);
+    end
   end
 
   // Take one expected byte and the bits it fixes
@@ -265,9 +394,7 @@ module tb_frame_check #(
   task automatic compare_with_model(longint sequence_number, int kind, int size, string tag);
     longint key = frame_key(sequence_number, kind);
     if (!expected.exists(key) && !optional.exists(key)) begin
-      fault($sformatf("%s: unexpected %s, the model %s", tag, kind_name(kind),
-                      !windows.exists(sequence_number) ? "has no such window"
-                      : may_send(sequence_number, kind) ? "drops it" : "does not send it"));
+      fault($sformatf("%s: unexpected %s, the model %s", tag, kind_name(kind), unlisted_reason(sequence_number, kind)));
     end else begin
       string text = expected.exists(key) ? expected[key] : optional[key];
       int    differences = 0;
@@ -357,7 +484,7 @@ module tb_frame_check #(
     end
 
     check_order(sequence_number, WINDOW_FRAME, tag);
-    if (sequence_number > last_expected[WINDOW_FRAME]) begin
+    if (unjudged(sequence_number, WINDOW_FRAME)) begin
       ignored[WINDOW_FRAME]++;
       return;
     end
@@ -439,7 +566,7 @@ module tb_frame_check #(
       if (frame_bytes[i] != 0) fault($sformatf("%s: trailer byte %0d is 0x%02h", tag, i, frame_bytes[i]));
 
     check_order(sequence_number, EVENT_FRAME, tag);
-    if (sequence_number > last_expected[EVENT_FRAME]) begin
+    if (unjudged(sequence_number, EVENT_FRAME)) begin
       ignored[EVENT_FRAME]++;
       return;
     end

@@ -1,4 +1,4 @@
-# Case generator: pulse gate checks
+# Case generator: pulse gate checks and window kinds
 import json
 import os
 
@@ -26,6 +26,11 @@ def without_pulses(case):
     case.pop("capture_expect", None)
 
 
+def read_lines(path):
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip()]
+
+
 # The loop's gate holds back outliers, re-acquisitions and landings in the resting case
 def test_loop_gate_matters(tmp_path):
     gen_case.generate(case_file(tmp_path, "capture_track_rest"), str(tmp_path / "out"), quiet=True)
@@ -47,3 +52,25 @@ def test_unknown_gate_refused(tmp_path):
     path = case_file(tmp_path, "capture_track_rest", lambda case: case.update(pulse_gate_checks=["sweep"]))
     with pytest.raises(gen_case.CaseError, match="unknown pulse gate sweep"):
         gen_case.generate(path, str(tmp_path / "out"), quiet=True)
+
+
+# kinds.txt agrees with the frame lists and the output select of every window
+def test_kinds_match_frame_lists(tmp_path):
+    out = tmp_path / "out"
+    gen_case.generate(case_file(tmp_path, "capture_output_switch"), str(out), quiet=True)
+    kinds = read_lines(out / "kinds.txt")
+    listed = {}
+    for name, word in (("expected.txt", "expected"), ("maybe.txt", "maybe")):
+        for sequence, text in read_lines(out / name):
+            listed[(int(sequence), 1 if text[42:44] == "02" else 0)] = word
+    windows = [int(words[0]) for words in read_lines(out / "windows.txt")]
+    assert [int(words[0]) for words in kinds] == windows
+    selects = set()
+    for sequence, _, capture, select, window_kind, event_kind in kinds:
+        sequence = int(sequence)
+        selects.add((capture, select))
+        assert (window_kind == "suppressed") == (capture == "on" and select == "EVENTS")
+        assert (event_kind == "none") == (capture == "off" or select == "WINDOWS")
+        for kind, word in ((0, window_kind), (1, event_kind)):
+            assert listed.get((sequence, kind)) == (word if word in ("expected", "maybe") else None)
+    assert {("on", "WINDOWS"), ("on", "BOTH"), ("on", "EVENTS")} <= selects
