@@ -28,10 +28,10 @@ VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --quiet-stats
 SLANG := slang --quiet
 
 .PHONY: help lint test test-random elab model-test noise-floor glitch-target pulse-target mutants clean pps-two-chips \
-	monitor-switch
+	monitor-switch kinds-fault
 
 help:
-	@echo "targets: lint test elab coverage formal mutants model-test noise-floor glitch-target pulse-target unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
+	@echo "targets: lint test elab coverage formal mutants model-test noise-floor glitch-target pulse-target kinds-fault unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
 	@echo "release: synth pnr equivalence gate-sim"
 
 # Lint both shipped builds
@@ -196,6 +196,21 @@ monitor-switch:
 	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(SWITCH_CASE).json --out $(SWITCH_DIR)
 	$(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(SWITCH_DIR)
 	$(PYTHON) dv/model/check_monitor_switch.py dv/tests/cases/$(SWITCH_CASE).json $(SWITCH_DIR)
+
+# Deliberate test fault: a copy of one case whose expected files call an event frame that the block sends
+# dropped. The target passes only when the testbench fails on that frame alone. It runs a whole case, so
+# it is not part of test.
+KINDS_FAULT_CASE := capture_epoch_events_dropped
+KINDS_FAULT_DIR := $(BUILD)/deliberate_faults/$(KINDS_FAULT_CASE)_kinds_fault
+
+kinds-fault:
+	@mkdir -p $(BUILD)/cases/$(KINDS_FAULT_CASE) $(dir $(KINDS_FAULT_DIR))
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(KINDS_FAULT_CASE).json --out $(BUILD)/cases/$(KINDS_FAULT_CASE) --quiet
+	$(PYTHON) dv/model/kinds_fault.py plant dv/tests/cases/$(KINDS_FAULT_CASE).json $(BUILD)/cases/$(KINDS_FAULT_CASE) \
+	  $(KINDS_FAULT_DIR)
+	status=0; $(SIM_RUN) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top +case=$(KINDS_FAULT_DIR) \
+	  > $(KINDS_FAULT_DIR)/sim.log 2>&1 || status=$$?; \
+	  $(PYTHON) dv/model/kinds_fault.py judge $(KINDS_FAULT_DIR) $$status
 
 clean:
 	rm -rf $(BUILD)

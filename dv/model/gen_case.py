@@ -188,6 +188,13 @@ def capture_report(case, model):
                 if (key == "event_tones") != (seen > 0):
                     problems.append(f"tone {tone} has {seen} events, expected "
                                     f"{'some' if key == 'event_tones' else 'none'}")
+        elif key == "events_dropped_in_epoch":
+            outcomes = [entry["event_output"] for entry in model.completed
+                        if entry["window"].epoch == int(bound) and "event_output" in entry]
+            lines.append(f"event frames of epoch {bound}: {len(outcomes)}, {outcomes.count('dropped')} dropped")
+            if not outcomes or outcomes.count("dropped") != len(outcomes):
+                problems.append(f"epoch {bound} has {len(outcomes)} event frames, {outcomes.count('dropped')} of them "
+                                f"dropped for certain, expected every one")
         elif key == "no_track_landing_from":
             landings = [g for g in model.control.track_landings if 2 * g >= int(bound)]
             lines.append(f"tracking landings from cycle {bound}: {len(landings)}")

@@ -74,3 +74,14 @@ def test_kinds_match_frame_lists(tmp_path):
         for kind, word in ((0, window_kind), (1, event_kind)):
             assert listed.get((sequence, kind)) == (word if word in ("expected", "maybe") else None)
     assert {("on", "WINDOWS"), ("on", "BOTH"), ("on", "EVENTS")} <= selects
+
+
+# Every event frame of the stalled epoch is dropped, and the kinds say so
+def test_stalled_epoch_drops_every_event_frame(tmp_path):
+    out = tmp_path / "out"
+    gen_case.generate(case_file(tmp_path, "capture_epoch_events_dropped"), str(out), quiet=True)
+    kinds = [words for words in read_lines(out / "kinds.txt") if words[1] == "2"]
+    assert len(kinds) >= 3
+    assert all(words[5] == "dropped" for words in kinds)
+    listed = {int(words[0]) for words in read_lines(out / "expected.txt") + read_lines(out / "maybe.txt")}
+    assert not listed & {int(words[0]) for words in kinds}
