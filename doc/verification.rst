@@ -179,9 +179,31 @@ The trigger rule of item 4 holds because every completed window passes its recor
 
 A digit ``x`` in an expected frame is not compared. The generator writes it only for a case that leaves the frame of a monitor write to the run (see Monitor settings while frames flow), and the checker then prints how many frames and digits it left open.
 
-A frame that is not in either file for its kind and sequence number, but whose sequence number is no higher than the last one of its kind there, fails as unexpected. Frames above that number are ignored. At the end every frame of ``expected.txt`` must have arrived, while a frame of ``maybe.txt`` may be missing.
+The model also writes ``kinds.txt``, which gives for every window of ``windows.txt`` whether capture is on, the output select, and what becomes of its window frame and of its event frame. A line reads ``<seq> <epoch> <on|off> <WINDOWS|BOTH|EVENTS> <window frame> <event frame>``, and each frame is one of the following.
 
-The drop counts are checked for each kind. The capture setting changes only at an epoch boundary, so an epoch whose event frames the model lists has capture on, and an epoch whose event frames it lists but none of whose window frames it lists has the output select EVENTS, which suppresses its window frames. When ``DROPS`` is read, the number of window frames missing below the highest one received, leaving out suppressed ones, must be no more than ``DROPS``, and ``DROPS`` may exceed it only by the windows of ``windows.txt`` above that highest number that can send a window frame. ``CAPTURE_DROPS`` is held in the same way to the event frames missing from the windows of epochs with capture on. An event frame received in a run that never reads ``CAPTURE_DROPS`` is a fault.
+.. list-table:: Frame kinds in ``kinds.txt``
+   :header-rows: 1
+
+   * - Kind
+     - Meaning
+   * - ``expected``
+     - sent for certain, listed in ``expected.txt``
+   * - ``maybe``
+     - sent or dropped depending on output timing that the specification leaves open, listed in ``maybe.txt``
+   * - ``dropped``
+     - dropped for certain
+   * - ``suppressed``
+     - a window frame of a window with capture on in EVENTS mode
+   * - ``none``
+     - no event frame, because capture is off or the output select is WINDOWS
+   * - ``open``
+     - a window frame that follows one whose fate is open while the monitor is enabled, so the model cannot know its records and lists it nowhere
+
+The checker stops at once when ``kinds.txt`` disagrees with the frame lists, with the epochs of ``windows.txt`` or with its own capture setting and output select, and when a top-level case has no such file. A received frame of a window in ``kinds.txt`` is compared with the model when its kind is ``expected`` or ``maybe``, is left alone when it is ``open``, and fails as unexpected otherwise, with the reason in the message (dropped, suppressed, or sent none). This holds for every window the model completes, also past the last frame it lists, so an epoch whose event frames are all dropped is judged like any other. Frames of windows after the last one in ``kinds.txt`` are ignored, because the run ends before the model can place them. At the end every frame of ``expected.txt`` must have arrived, while a frame of ``maybe.txt`` may be missing. A unit vector set without ``kinds.txt`` (``unit-frames``) is judged by the frame lists alone: a frame missing from both fails as unexpected when its sequence number is no higher than the last one of its kind there, and later frames are ignored.
+
+The drop counts are checked for each kind. When ``DROPS`` is read, the number of window frames missing below the highest one received, leaving out the windows whose window frame is ``suppressed``, must be no more than ``DROPS``, and ``DROPS`` may exceed it only by the windows of ``windows.txt`` above that highest number that can send a window frame. ``CAPTURE_DROPS`` is held in the same way to the event frames missing from the windows whose event frame is not ``none``. An event frame received in a run that never reads ``CAPTURE_DROPS`` is a fault.
+
+``make kinds-fault`` shows that the checker flags an event frame that the model does not expect in ``capture_epoch_events_dropped``, in which every event frame of epoch 2 is dropped. It generates the case, copies its folder to ``deliberate_faults/capture_epoch_events_dropped_kinds_fault`` under the build folder, and there, as a deliberate test fault, marks the event frame of the first window after the dropped ones that the model expects as ``dropped`` and takes it off ``expected.txt``. The copy's ``FAULT.txt`` says so. The target passes only when the testbench fails with exactly one error, ``unexpected event frame, the model drops it`` for that frame. It runs a whole case, so it is not part of ``make test``.
 
 The checker also counts the truncated, flagged, retuned and coincident events it receives. A case can require retuned events with ``retuned_events_min`` in its JSON file, which the checker reads like ``latency_limit``.
 
@@ -531,10 +553,10 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - EVENTS mode in ADC mode: single pulses of -1 to -2.5 bins on six tones, each sent as one event after warm-up, with the other tones quiet and no window frame sent
      -
    * - ``capture_both_monitor``
-     - BOTH mode with the monitor at k = 5 and substitution: pulse records pass unchanged in the window frames and re-seed their tones, tone glitches on two other tones are flagged and substituted, and every window sends its window frame and then its event frame
+     - BOTH mode with the monitor at k = 5 and substitution: pulse records pass unchanged in the window frames and re-seed their tones, tone glitches on two other tones are flagged and substituted, and every window sends its window frame and then its event frame. With the monitor's pulse gate off the model predicts 8 glitch flags and 8 substitutions on pulse records, and the generator refuses the case when it predicts none
      - P4
    * - ``capture_track_rest``
-     - the loop in RUN with two tones at rest and pulses of -2.5 and -3 bins, with an outlier limit of half a bin and a run count of 2. The same case with capture off gives 17 outliers, 8 re-acquisitions and 5 tracking landings in the model. With capture on the pulses give none of them
+     - the loop in RUN with two tones at rest and pulses of -2.5 and -3 bins, with an outlier limit of half a bin and a run count of 2. With the loop's pulse gate the pulses give no outlier, re-acquisition or tracking landing. The generator runs the model again with that gate off (``pulse_gate_checks``), which predicts 18 outliers, 9 re-acquisitions and 5 tracking landings, and refuses the case when it predicts none beyond the gated run
      -
    * - ``capture_across_landing_1024``
      - at 1,024 tones, N = 1,024 and D = 255 a move lands at the third start after its decided window, so a pulse on the moved tone triggers in the window between, runs across the landing, skips its retuned records and sends an event with the retuned bit. The case requires one with ``retuned_events_min``
@@ -551,6 +573,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``capture_stall_drops``
      - BOTH and then EVENTS mode with pulse trains on 22 tones, under 70% random ``tready`` held low for one, two and three window periods at different phases. Window frames and an event frame are dropped whole and counted, and every frame sent is exact
      - P1
+   * - ``capture_epoch_events_dropped``
+     - BOTH mode with pulses on 16 tones and ``tready`` low for ten window periods, while two headroom writes start epoch 2 at window 7 and epoch 3 at window 12. The event banks fill, so every frame of epoch 2 of either kind is dropped whole and counted in ``DROPS`` and ``CAPTURE_DROPS``, which the checker can only judge from ``kinds.txt``. The generator refuses the case unless every event frame of epoch 2 is dropped for certain
+     -
    * - ``capture_step_truncate``
      - a lasting step of the resonance by 1.5 bins down with a maximum length of 6: the pulse is cut and counted, the tone warms up on the new level and triggers no more
      -
@@ -1388,5 +1413,6 @@ Not checked
 * A csum clip at the top level. At 64 tones a channel holds 4 tones, whose sum cannot reach 16 bits, so ``clip_in_phase`` reaches synthesis clips only. The synthesis unit testbench covers csum clips at 1,024 tones.
 * The csum clip count around a counter load at the top level, for the reason above. ``pps_clip_before_load`` covers the synth clip count, and the model's tests cover both rules.
 * A pulse that begins in the cycle in which ``PPS_CONFIG`` enables PPS, and counter reads within 5 cycles of a PPS event, which the model leaves unchecked.
+* A fault in one term of the loop's pulse gate. The generator's check on ``capture_track_rest`` turns the whole gate off, so that a pulse record is both usable and an outlier candidate, and the model has no run with only one of the two terms gone. Such a fault is caught only when the case's counter reads and frames show it.
 * ``GLITCHES`` after a monitor settings write that the case leaves to the run. The model leaves such reads unchecked, and the post-run check does not read the counter.
 * A monitor settings write while frames flow from a random start or on a netlist, since ``monitor-switch`` runs only the RTL from reset.
