@@ -1,12 +1,10 @@
 # Frame builder, 16 tones
-# Only the held task is unbounded (k-induction, depth 4). The other tasks are bounded model checks
-# from reset: stream to 45 cycles with record format 0, order to 26 cycles and bound to 78 cycles
-# with either format.
+# The held task is unbounded (k-induction, depth 4) and so is the stream task (k-induction, depth 8,
+# with helper properties). Order to 26 cycles and bound to 78 cycles are bounded model checks from
+# reset. Every task leaves the record format free.
 
 [tasks]
 stream
-# Stream properties with either format, which runs past the limit of make formal
-stream_any
 held
 order
 bound
@@ -16,10 +14,8 @@ bound_tight
 reach
 
 [options]
-stream: mode bmc
-stream: depth 45
-stream_any: mode bmc
-stream_any: depth 45
+stream: mode prove
+stream: depth 8
 held: mode prove
 held: depth 4
 order: mode bmc
@@ -33,8 +29,7 @@ reach: mode cover
 reach: depth 80
 
 [engines]
-stream: smtbmc bitwuzla
-stream_any: smtbmc bitwuzla
+stream: smtbmc yices
 held: smtbmc yices
 order: abc bmc3
 bound: smtbmc yices
@@ -42,8 +37,7 @@ bound_tight: smtbmc yices
 reach: smtbmc bitwuzla
 
 [script]
-stream: read_slang -D SYNTHESIS -D FORMAT_PLAIN tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-stream_any: read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+stream: read_slang -D SYNTHESIS -D HELPERS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 held: read_slang -D SYNTHESIS -D CHECK_HELD tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 order: read_slang -D SYNTHESIS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 bound: read_slang -D SYNTHESIS -D CHECK_BOUND tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal

@@ -116,13 +116,10 @@ module tbx_pkt_formal
     end
   end
 
-  // Tie the format to 0 where the task asks, so that the unused format 1 logic drops out
+  // Keep every frame a window frame
   always_comb begin
     hdr_source = hdr_in;
     hdr_source.capture = '0;
-`ifdef FORMAT_PLAIN
-    hdr_source.format = 1'b0;
-`endif
   end
 
   always_ff @(posedge clk) begin
@@ -303,6 +300,180 @@ module tbx_pkt_formal
     if (rst_n) begin
       c_tracked_after_plain : cover (accept && axis.tlast && out_formats[0] && plain_done);
       c_plain_after_tracked : cover (accept && axis.tlast && !out_formats[0] && tracked_done);
+    end
+  end
+`endif
+
+`ifdef HELPERS
+  // Follow the frame being written, from its first record to its trailer
+  // The trailer is written TONES + 5 cycles after the first record, and the step then rests.
+  localparam int unsigned WRITE_IDLE = TONES + 6;
+  localparam int unsigned STEP_BITS = $clog2(WRITE_IDLE + 1);
+  localparam int unsigned PIPE_BITS = 3;
+  localparam int unsigned SLOTS = FRAME_BEATS;
+  localparam int unsigned BANKS = 3;
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned PLAIN_RECORD_BYTES = 9;
+  localparam int unsigned TRACKED_RECORD_BYTES = 12;
+
+  logic [STEP_BITS-1:0]   write_step;
+  logic                   framed;
+  logic [PIPE_BITS-1:0]   pipe;
+  logic                   take_open;
+  logic                   current_open;
+  logic [LEVEL_BITS-1:0]  current_length;
+  logic [LEVEL_BITS-1:0]  head_length;
+  logic [LEVEL_BITS-1:0]  current_read;
+  logic [LEVEL_BITS-1:0]  older_beats;
+  logic [LEVEL_BITS-1:0]  stored;
+  logic [LEVEL_BITS-1:0]  reserved;
+  logic [BEAT_BITS-1:0]   read_beat;
+  logic [1:0]             queue_count;
+  logic [1:0]             queue_head;
+  int unsigned            wr_index;
+  int unsigned            rd_index;
+  logic [PIPE_BITS:0]     pipe_last;
+  logic [PIPE_BITS:0]     pipe_expect;
+
+  // Bytes held by the record packer before the record of a write step
+  function automatic int unsigned fill_before(logic [STEP_BITS-1:0] step, logic format);
+    int unsigned records;
+    records = (step == '0 || step > STEP_BITS'(TONES)) ? 0 : 32'(step) - 1;
+    return (records * (format ? TRACKED_RECORD_BYTES : PLAIN_RECORD_BYTES)) % AXIS_BYTES;
+  endfunction
+
+  // Beats written before a write step: the two head beats, the full beats of records, the trailer
+  function automatic int unsigned written(logic [STEP_BITS-1:0] step, logic format);
+    int unsigned count;
+    int unsigned record_bytes;
+    record_bytes = format ? TRACKED_RECORD_BYTES : PLAIN_RECORD_BYTES;
+    count = 0;
+    for (int unsigned s = 1; s < WRITE_IDLE; s++) begin
+      if (s < 32'(step)) begin
+        if (s <= 2 || s == WRITE_IDLE - 1) begin
+          count++;
+        end else if (s <= TONES + 1
+            && fill_before(STEP_BITS'(s - 1), format) >= AXIS_BYTES - record_bytes) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [LEVEL_BITS-1:0] beats_of(logic format);
+    return format ? LEVEL_BITS'(TRACKED_BEATS) : LEVEL_BITS'(PLAIN_BEATS);
+  endfunction
+
+  // Count the write steps and the beats between the frame store and the stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_step <= STEP_BITS'(WRITE_IDLE);
+      framed     <= 1'b0;
+      pipe       <= '0;
+    end else begin
+      if (rec.valid && rec.first) begin
+        write_step <= STEP_BITS'(1);
+        framed     <= 1'b1;
+      end else if (write_step != STEP_BITS'(WRITE_IDLE)) begin
+        write_step <= write_step + 1'b1;
+      end
+      pipe <= pipe + PIPE_BITS'(dut.rd_go) - PIPE_BITS'(accept);
+    end
+  end
+
+  assign stored         = dut.stored_q;
+  assign reserved       = dut.reserved_q;
+  assign read_beat      = dut.u_fifo.rd_beat_q;
+  assign queue_count    = dut.u_fifo.queue_count_q;
+  assign queue_head     = dut.u_fifo.queue_head_q;
+  assign wr_index       = 32'(dut.u_fifo.wr_slot_q.row) * BANKS + 32'(dut.u_fifo.wr_slot_q.bank);
+  assign rd_index       = 32'(dut.u_fifo.rd_slot_q.row) * BANKS + 32'(dut.u_fifo.rd_slot_q.bank);
+  assign take_open      = awaiting && (!sending || tone == '0);
+  assign current_open   = framed && !take_open;
+  assign current_length = beats_of(in_format);
+  assign head_length    = beats_of(out_formats[0]);
+  assign current_read   = (reserved == '0) ? current_length : LEVEL_BITS'(read_beat);
+  assign older_beats    = (formats_open == 2'd2) ? head_length : '0;
+
+  // Gather the last bits of the beats between the frame store and the stream, oldest first
+  always_comb begin
+    logic [1:0]         entry;
+    logic [PIPE_BITS-1:0] place;
+    pipe_last = '0;
+    place     = '0;
+    if (dut.u_fifo.out_valid_q) begin
+      pipe_last[0] = dut.u_fifo.out_last_q;
+      place        = PIPE_BITS'(1);
+    end
+    for (int unsigned j = 0; j < QUEUE_DEPTH; j++) begin
+      entry = 2'((32'(queue_head) + j) % QUEUE_DEPTH);
+      if (j < 32'(queue_count)) begin
+        pipe_last[place] = dut.u_fifo.queue_last_q[entry];
+        place            = place + 1'b1;
+      end
+    end
+    if (dut.u_fifo.rd_inflight_q) begin
+      pipe_last[place] = dut.u_fifo.rd_last_q;
+    end
+    for (int unsigned place_index = 0; place_index <= QUEUE_DEPTH; place_index++) begin
+      pipe_expect[place_index] = place_index < 32'(pipe)
+          && 32'(out_beat) + place_index == 32'(head_length) - 1;
+    end
+  end
+
+  // Helpers for the induction
+  always_comb begin
+    if (rst_n) begin
+      p_pending_follows : assert (dut.records_pending_q == awaiting && (!sending || awaiting));
+      p_lead_range : assert (!(awaiting && !sending)
+          || (lead != '0 && lead <= LEAD_BITS'(RECORD_LEAD)));
+      p_step_follows : assert (sending ? (tone == '0 ? write_step == STEP_BITS'(WRITE_IDLE)
+                                                     : write_step == STEP_BITS'(tone))
+                                       : write_step >= STEP_BITS'(TONES));
+      p_step_range : assert (write_step != '0 && write_step <= STEP_BITS'(WRITE_IDLE));
+      p_idle_at_take : assert (!take_open || write_step == STEP_BITS'(WRITE_IDLE));
+      p_framed : assert (framed || (write_step == STEP_BITS'(WRITE_IDLE) && formats_open == '0));
+      p_fill_follows : assert (32'(dut.fill_q) == fill_before(write_step, in_format));
+      p_format_held : assert (!(sending && tone != '0) || hdr_held.format == in_format);
+      p_format_taken : assert (!(write_step != '0 && write_step <= STEP_BITS'(TONES))
+          || dut.rec_q.hdr.format == in_format);
+      p_final_follows : assert (!framed || write_step == STEP_BITS'(1)
+          || dut.frame_final_q == in_final);
+      p_take_allowed : assert (!dut.take_allowed_q || reserved == '0);
+      p_slots_legal : assert (32'(dut.u_fifo.wr_slot_q.bank) < BANKS
+          && 32'(dut.u_fifo.rd_slot_q.bank) < BANKS && wr_index < SLOTS && rd_index < SLOTS);
+      p_slot_gap : assert ((wr_index + SLOTS - rd_index) % SLOTS == 32'(stored) % SLOTS);
+      p_queue_legal : assert (32'(queue_head) < QUEUE_DEPTH
+          && 32'(dut.u_fifo.queue_tail_q) < QUEUE_DEPTH && 32'(queue_count) <= QUEUE_DEPTH
+          && (32'(dut.u_fifo.queue_tail_q) + QUEUE_DEPTH - 32'(queue_head)) % QUEUE_DEPTH
+              == 32'(queue_count) % QUEUE_DEPTH
+          && 32'(queue_count) + 32'(dut.u_fifo.rd_inflight_q) <= QUEUE_DEPTH);
+      p_pipe_count : assert (pipe == PIPE_BITS'(dut.u_fifo.out_valid_q) + PIPE_BITS'(queue_count)
+          + PIPE_BITS'(dut.u_fifo.rd_inflight_q));
+      p_pipe_last : assert (pipe_last == pipe_expect);
+      p_frames_follow : assert (frames_open == formats_open + 2'(take_open)
+          && formats_open <= 2'd2);
+      p_out_beat_range : assert (formats_open == '0 ? out_beat == '0
+                                                    : 32'(out_beat) < 32'(head_length));
+      p_formats_follow : assert (!(current_open && formats_open != '0)
+          || out_formats[formats_open-1'b1] == in_format);
+      p_formats_top : assert (formats_open == 2'd2 || out_formats[1] == 1'b0);
+      p_empty : assert (formats_open != '0 || (pipe == '0 && stored == '0));
+      p_take_open : assert (!take_open || (reserved == LEVEL_BITS'(FRAME_BEATS) && stored == '0
+          && read_beat == '0 && formats_open <= 2'd1
+          && 32'(out_beat) + 32'(pipe) == (formats_open == 2'd1 ? 32'(head_length) : 0)));
+      p_current_read : assert (!(current_open && formats_open != '0)
+          || 32'(out_beat) + 32'(pipe) == 32'(older_beats) + 32'(current_read));
+      p_closed : assert (take_open || formats_open != '0
+          || (reserved == '0 && read_beat == '0 && stored == '0 && pipe == '0));
+      p_reserved_follows : assert (!current_open || (reserved == '0
+          ? (stored == '0 && read_beat == '0 && write_step == STEP_BITS'(WRITE_IDLE))
+          : (32'(reserved) == (write_step == STEP_BITS'(1) ? FRAME_BEATS : 32'(current_length))
+                - 32'(read_beat)
+              && 32'(stored) + 32'(read_beat) == written(write_step, in_format))));
+      p_idle : assert (framed || (reserved == (take_open ? LEVEL_BITS'(FRAME_BEATS) : '0)
+          && stored == '0 && read_beat == '0 && pipe == '0));
     end
   end
 `endif
