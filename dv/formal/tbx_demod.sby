@@ -1,12 +1,12 @@
-# Result hand-off of the demodulator, 16 tones
-# Bounded model check from reset to 300 cycles, which holds the first window through its read.
+# Result hand-off of the demodulator, 16 tones, unbounded (k-induction of depth 4 with helper
+# properties that follow the drain from the last finish and the read from the last take)
 
 [options]
-mode bmc
-depth 300
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS tbx_pkg.sv tbx_ram_sp.sv tbx_desc_fifo.sv tbx_demod_acc.sv tbx_result_buf.sv tbx_demod.sv tbx_demod_formal.sv --top tbx_demod_formal

@@ -206,7 +206,6 @@ module tbx_demod_formal
     end
   end
 
-  // Properties
   logic drain_active;
   logic read_active;
   logic drain_bank;
@@ -216,6 +215,108 @@ module tbx_demod_formal
   assign read_active  = dut.u_result_buf.read_active;
   assign drain_bank   = dut.u_result_buf.drain_bank_q;
   assign read_bank    = dut.u_result_buf.read_bank_q;
+
+  // Follow the drain and the read from the last finish and the last take
+  // A finish is followed by 36 channel samples of open flags, the drain's lead, its pairs and the
+  // loop's latency. Both counters rest at a value past every step they follow.
+  localparam int unsigned PAIRS = TONES / 2;
+  localparam int unsigned CLOSE_SPAN = FLAG_REACH_AFTER;
+  localparam int unsigned SOON_LEAD = 4;
+  localparam int unsigned DRAIN_START = 2 * CLOSE_SPAN;
+  localparam int unsigned SOON_AT = DRAIN_START - SOON_LEAD;
+  localparam int unsigned COMPLETE = DRAIN_START + PAIRS + TRACK_LEAD;
+  localparam int unsigned WRITE_FIRST = DRAIN_START + TRACK_LATENCY + 1;
+  localparam int unsigned SINCE_REST = 255;
+  localparam int unsigned SINCE_BITS = 8;
+  localparam int unsigned TAKEN_REST = 31;
+  localparam int unsigned TAKEN_BITS = 5;
+  localparam int unsigned READ_SPAN = TONES + 1;
+
+  logic [SINCE_BITS-1:0] since;
+  logic [TAKEN_BITS-1:0] taken;
+  logic                  pend;
+  logic                  other;
+  int unsigned           age;
+  int unsigned           read_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since <= SINCE_BITS'(SINCE_REST);
+      taken <= TAKEN_BITS'(TAKEN_REST);
+    end else begin
+      if (dut.finish_step) begin
+        since <= SINCE_BITS'(1);
+      end else if (since != SINCE_BITS'(SINCE_REST)) begin
+        since <= since + 1'b1;
+      end
+      if (frame_take && frame_ready) begin
+        taken <= TAKEN_BITS'(1);
+      end else if (taken != TAKEN_BITS'(TAKEN_REST)) begin
+        taken <= taken + 1'b1;
+      end
+    end
+  end
+
+  assign pend     = dut.pend_bank;
+  assign other    = !dut.pend_bank;
+  assign age      = 32'(since);
+  assign read_age = 32'(taken);
+
+  // Drain markers of a cycle after the finish
+  function automatic logic [2:0] marks_at(int unsigned at);
+    return {at >= DRAIN_START && at < DRAIN_START + PAIRS, at == DRAIN_START,
+            at == DRAIN_START + PAIRS - 1};
+  endfunction
+
+  // Helpers for the induction
+  always_comb begin
+    if (rst_n) begin
+      p_since_range : assert (since != '0);
+      p_sample_parity : assert (age == SINCE_REST || cs_first == !since[0]);
+      p_span_since : assert (!win_open || (span != '0 && span <= SPAN_BITS'(WINDOW_MIN)
+          && 2 * 32'(span) <= age + 1));
+      p_window_follows : assert (win_open == dut.win_open);
+      p_pend_follows : assert (dut.pend_active == (age <= COMPLETE));
+      p_fill_follows : assert (age <= COMPLETE
+          ? (dut.bank_state[pend] == BANK_FILL && dut.bank_state[other] != BANK_FILL)
+          : (dut.bank_state[0] != BANK_FILL && dut.bank_state[1] != BANK_FILL));
+      p_other_not_waiting : assert (age <= COMPLETE || dut.bank_state[other] != BANK_WAIT);
+      p_one_waiting : assert (!(dut.bank_state[0] == BANK_WAIT && dut.bank_state[1] == BANK_WAIT));
+      p_close_follows : assert (32'(dut.close_left)
+          == (age <= DRAIN_START ? CLOSE_SPAN + 1 - (age + 1) / 2 : 0));
+      p_soon_follows : assert (32'(dut.soon_left)
+          == (age > SOON_AT && age <= DRAIN_START ? DRAIN_START + 1 - age : 0));
+      p_drain_follows : assert (dut.draining == (age > DRAIN_START && age <= COMPLETE)
+          && (!dut.draining || 32'(dut.drain_cycle) == age - DRAIN_START));
+      p_drained_follows : assert (age > COMPLETE || drained[pend] == (age > WRITE_FIRST + PAIRS));
+      p_waiting_drained : assert ((dut.bank_state[0] != BANK_WAIT || drained[0])
+          && (dut.bank_state[1] != BANK_WAIT || drained[1]));
+      p_write_follows : assert (drain_active == (age >= WRITE_FIRST && age < WRITE_FIRST + PAIRS)
+          && (!drain_active || drain_bank == pend));
+      p_one_read : assert (!(dut.bank_state[0] == BANK_READ && dut.bank_state[1] == BANK_READ));
+      p_read_follows : assert ((dut.bank_state[0] == BANK_READ || dut.bank_state[1] == BANK_READ)
+          == (read_age >= 1 && read_age <= READ_SPAN));
+      p_reader_follows : assert (read_active == (read_age >= 1 && read_age <= TONES)
+          && (!read_active || (dut.bank_state[read_bank] == BANK_READ
+              && 32'(dut.u_result_buf.read_tone) == read_age - 1)));
+      p_streaming_follows : assert (streaming == (read_age >= 1 && read_age <= READ_SPAN + 1));
+      p_records_follow : assert (32'(records)
+          == (read_age >= 3 && read_age <= READ_SPAN + 1 ? read_age - 3 : 0));
+      p_other_read_early : assert (dut.bank_state[other] != BANK_READ
+          || age <= read_age + COMPLETE);
+    end
+  end
+
+  for (genvar stage = 0; stage < TRACK_LATENCY; stage++) begin : g_marks
+    always_comb begin
+      if (rst_n) begin
+        p_marks_follow : assert (loop_marks[stage]
+            == (age >= stage + 1 ? marks_at(age - stage - 1) : 3'b000));
+      end
+    end
+  end
+
+  // Properties
 
   always_comb begin
     if (rst_n) begin
