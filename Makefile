@@ -66,7 +66,7 @@ elab-small:
 test:
 	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt --logs $(BUILD)/logs model-test $(addprefix unit-,$(UNITS)) \
 	  $(addprefix case-,$(TOP_CASES)) pps-two-chips $(addprefix product-case-,$(filter-out noise_floor,$(PRODUCT_CASES))) noise-floor \
-	  glitch-target pulse-target monitor-switch $(RANDOM_RUNS)
+	  glitch-target pulse-target monitor-switch kinds-fault $(RANDOM_RUNS)
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
@@ -198,8 +198,7 @@ monitor-switch:
 	$(PYTHON) dv/model/check_monitor_switch.py dv/tests/cases/$(SWITCH_CASE).json $(SWITCH_DIR)
 
 # Deliberate test fault: a copy of one case whose expected files call an event frame that the block sends
-# dropped. The target passes only when the testbench fails on that frame alone. It runs a whole case, so
-# it is not part of test.
+# dropped. The target passes only when the testbench fails on that frame alone.
 KINDS_FAULT_CASE := capture_epoch_events_dropped
 KINDS_FAULT_DIR := $(BUILD)/deliberate_faults/$(KINDS_FAULT_CASE)_kinds_fault
 

@@ -203,7 +203,7 @@ The checker stops at once when ``kinds.txt`` disagrees with the frame lists, wit
 
 The drop counts are checked for each kind. When ``DROPS`` is read, the number of window frames missing below the highest one received, leaving out the windows whose window frame is ``suppressed``, must be no more than ``DROPS``, and ``DROPS`` may exceed it only by the windows of ``windows.txt`` above that highest number that can send a window frame. ``CAPTURE_DROPS`` is held in the same way to the event frames missing from the windows whose event frame is not ``none``. An event frame received in a run that never reads ``CAPTURE_DROPS`` is a fault.
 
-``make kinds-fault`` shows that the checker flags an event frame that the model does not expect in ``capture_epoch_events_dropped``, in which every event frame of epoch 2 is dropped. It generates the case, copies its folder to ``deliberate_faults/capture_epoch_events_dropped_kinds_fault`` under the build folder, and there, as a deliberate test fault, marks the event frame of the first window after the dropped ones that the model expects as ``dropped`` and takes it off ``expected.txt``. The copy's ``FAULT.txt`` says so. The target passes only when the testbench fails with exactly one error, ``unexpected event frame, the model drops it`` for that frame. It runs a whole case, so it is not part of ``make test``.
+``make kinds-fault`` shows that the checker flags an event frame that the model does not expect in ``capture_epoch_events_dropped``, in which every event frame of epoch 2 is dropped. It generates the case, copies its folder to ``deliberate_faults/capture_epoch_events_dropped_kinds_fault`` under the build folder, and there, as a deliberate test fault, marks the event frame of the first window after the dropped ones that the model expects as ``dropped`` and takes it off ``expected.txt``. The copy's ``FAULT.txt`` says so. The target passes only when the testbench fails with exactly one error, ``unexpected event frame, the model drops it`` for that frame. ``make test`` runs it.
 
 The checker also counts the truncated, flagged, retuned and coincident events it receives. A case can require retuned events with ``retuned_events_min`` in its JSON file, which the checker reads like ``latency_limit``.
 
@@ -991,7 +991,7 @@ The tracking points follow the terms of Resonance tracking in the datapath chapt
 
 A tracking landing comes at most three channel samples after a cancel, so ``c_cancel_pass_done_landing_cut`` waits eight cycles for it. A restart on a window boundary carries the same markers as a boundary, so ``c_landing_restart`` counts it only when the start begins a new epoch and no settings land there. The PPS start is taken to be the first start after a counter load.
 
-The capture points read only the ports and the received frames, so a netlist run keeps them. An output select counts when a read of ``CAPTURE_STATUS`` shows it with capture on. The veto state is not in the frames, but a coincident event can be sent only while the veto is off, and events are counted as vetoed only while it is on.
+The capture points of the table below read only the ports and the received frames, so a netlist run keeps them. An output select counts when a read of ``CAPTURE_STATUS`` shows it with capture on. The veto state is not in the frames, but a coincident event can be sent only while the veto is off, and events are counted as vetoed only while it is on.
 
 .. list-table:: Capture cover points
    :header-rows: 1
@@ -1019,6 +1019,53 @@ The capture points read only the ports and the received frames, so a netlist run
      - ``capture_shower_early``, ``capture_shower_mid``, ``capture_shower_late``
 
 A retuned event has no cover point, because it needs a tracking pass that completes after the next window start, and that happens only at 1,024 tones, which ``make coverage`` does not build. At 64 tones a move lands at the second start after its decided window, so both windows after it carry the retune bit on the moved tone, which therefore cannot trigger before the landing, and a pulse record in the decided window is not used by the loop. ``capture_across_landing_1024`` requires the retuned event instead.
+
+The capture state points follow the per-tone rules and the clearing of Photon-pulse capture in the datapath chapter. Like the tracking points, they read signals inside ``tbx_top`` and are left open in a netlist run. A phase point counts a record of a window with capture on as ``tbx_pulse`` writes back its tone's state, by the phase the record found and the phase it left. ``tb_cover`` keeps the phase last written for every tone and returns every tone to WARMUP at reset and at each first-of-epoch drain, as the clearing does, so a clearing point counts a first-of-epoch drain that finds at least one tone in that phase. A coincidence point counts a window as ``tbx_event`` marks it, with the veto in force for the drain that marks it. The output-select points count the drain start of a window with capture on, whatever the frames show, and the pulse-record point counts a record with the pulse bit as it enters ``tbx_qmon``.
+
+.. list-table:: Capture state cover points
+   :header-rows: 1
+
+   * - Label
+     - Event
+     - Reached by
+   * - ``c_warmup_stays``, ``c_idle_stays``, ``c_active_stays``, ``c_holdoff_stays``
+     - a record that leaves its tone in WARMUP, IDLE, ACTIVE or HOLDOFF
+     - most capture cases
+   * - ``c_warmup_to_idle``
+     - the record that completes the warm-up
+     - every capture case
+   * - ``c_idle_to_active``
+     - a trigger
+     - every capture case with a pulse
+   * - ``c_active_to_holdoff``, ``c_active_to_idle``
+     - a pulse that ends below T_t >> R, with H > 0 and with H = 0
+     - most capture cases, ``capture_holdoff_zero``
+   * - ``c_active_to_warmup_truncated``
+     - a truncated pulse, after which the tone warms up again
+     - ``capture_step_truncate``, ``capture_settings_running``
+   * - ``c_holdoff_to_idle``
+     - the last hold-off record
+     - most capture cases
+   * - ``c_clear_idle``, ``c_clear_active_aborted``, ``c_clear_holdoff``
+     - a first-of-epoch drain that finds a tone in IDLE, in ACTIVE (an aborted pulse) or in HOLDOFF
+     - ``capture_epoch_abort``, ``capture_epoch_events_dropped``, also ``capture_output_switch`` and ``capture_flagged``
+   * - ``c_window_windows``, ``c_window_both``, ``c_window_events``
+     - the drain start of a window with capture on and the output select WINDOWS, BOTH or EVENTS
+     - ``capture_output_switch``, also ``capture_both_monitor`` and ``capture_events_single``
+   * - ``c_coincident_veto_off``, ``c_coincident_veto_on``
+     - a window marked coincident with the veto off, and with it on
+     - ``capture_shower_early``, ``capture_shower_mid``, ``capture_shower_late``
+   * - ``c_event_max_lost``
+     - an event of a window lost beyond E_max, with any output select
+     - ``capture_emax_lost``
+   * - ``c_bank_drop``
+     - an event frame dropped at a drain start because no bank is free
+     - ``capture_stall_drops``, ``capture_epoch_events_dropped``
+   * - ``c_pulse_record_monitor``
+     - a pulse record entering the quality monitor
+     - every capture case with a pulse
+
+Only ``capture_holdoff_zero`` sets H = 0, and only ``capture_output_switch`` runs windows with capture on and the output select WINDOWS. The stay points do not tell a usable record from an unusable one.
 
 Targets
 -------
