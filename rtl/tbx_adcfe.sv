@@ -61,10 +61,6 @@ module tbx_adcfe
   typedef logic signed [BYTE_BITS:0] byte_t;
   typedef logic signed [PIECE_BITS-1:0] piece_t;
 
-  function automatic logic clips(input wide_sample_t value);
-    return (value > SAMPLE_MAX) || (value < SAMPLE_MIN);
-  endfunction
-
   // Take one byte of a word, the upper byte with its sign
   function automatic byte_t byte_of(input logic [COEF_BITS-1:0] word, input int unsigned index);
     if (index == BYTES - 1) begin

@@ -181,6 +181,10 @@ package tbx_pkg;
   localparam wide_sample_t SAMPLE_MAX = wide_sample_t'((1 << (SAMPLE_BITS - 1)) - 1);
   localparam wide_sample_t SAMPLE_MIN = -wide_sample_t'(1 << (SAMPLE_BITS - 1));
 
+  function automatic logic clips(input wide_sample_t value);
+    return (value > SAMPLE_MAX) || (value < SAMPLE_MIN);
+  endfunction
+
   function automatic logic signed [SAMPLE_BITS-1:0] clamp(input wide_sample_t value);
     if (value > SAMPLE_MAX) begin
       return SAMPLE_BITS'(SAMPLE_MAX);
