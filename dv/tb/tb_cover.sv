@@ -46,7 +46,16 @@ module tb_cover
   input logic [7:0]     max_step,
   input logic [1:0][TRACK_OFFSET_BITS-1:0]   applied,
   input logic [1:0][TRACK_OFFSET_BITS-1:0]   decided,
-  input logic [1:0][TRACK_ESTIMATE_BITS-1:0] estimate
+  input logic [1:0][TRACK_ESTIMATE_BITS-1:0] estimate,
+
+  // Capture, read inside the DUT
+  input frame_hdr_t              drain_hdr,
+  input logic                    capture_write,
+  input logic [$clog2(TONES)-2:0] capture_pair,
+  input logic [1:0][1:0]         capture_phase,
+  input event_status_t           event_status,
+  input logic                    event_veto,
+  input logic                    monitor_pulse
 );
 
   localparam int unsigned BIN_SHIFT = 8;
@@ -66,6 +75,11 @@ module tb_cover
   logic        any_truncated;
   logic        any_flagged;
   logic        any_coincident;
+
+  logic [1:0]  phase_held[TONES];
+  logic        capture_clear;
+  logic [3:0]  held_at_clear;
+  logic [15:0] phase_steps;
 
   logic       clear_taken;
   logic       start_alone;
@@ -107,6 +121,34 @@ module tb_cover
     assign distance = DISTANCE_BITS'(nearest) - DISTANCE_BITS'($signed(applied[lane]));
     assign step_limited[lane] = (decided[lane] != applied[lane])
         && ((distance > step_limit) || (distance < -step_limit));
+  end
+
+  // Keep the phase each tone was last written with
+  // A first-of-epoch drain puts every tone back in WARMUP before any write-back, as reset does.
+  assign capture_clear = drain.valid && drain.first && drain_hdr.first;
+
+  always_ff @(posedge clk) begin
+    if (!active || capture_clear) begin
+      for (int tone = 0; tone < TONES; tone++) phase_held[tone] <= PHASE_WARMUP;
+    end else if (capture_write) begin
+      phase_held[2 * capture_pair] <= capture_phase[0];
+      phase_held[2 * capture_pair + 1] <= capture_phase[1];
+    end
+  end
+
+  // Find the phases present at a clearing
+  always_comb begin
+    held_at_clear = '0;
+    for (int tone = 0; tone < TONES; tone++) held_at_clear[phase_held[tone]] = 1'b1;
+  end
+
+  // Find the phase steps of the pair written back, bit 4 x old + new
+  always_comb begin
+    phase_steps = '0;
+    if (capture_write) begin
+      for (int lane = 0; lane < 2; lane++)
+        phase_steps[4 * phase_held[2 * capture_pair + lane] + capture_phase[lane]] = 1'b1;
+    end
   end
 
   // Take the received frame's header
@@ -214,5 +256,40 @@ module tb_cover
   c_event_flagged: cover property (event_frame && any_flagged);
   c_event_coincident_sent: cover property (event_frame && any_coincident);
   c_event_vetoed: cover property (event_frame && vetoed_count != 16'd0);
+
+  // Capture phases
+  // A record leaves its tone in the phase it found it in, or moves it.
+  c_warmup_stays: cover property (phase_steps[4 * PHASE_WARMUP + PHASE_WARMUP]);
+  c_idle_stays: cover property (phase_steps[4 * PHASE_IDLE + PHASE_IDLE]);
+  c_active_stays: cover property (phase_steps[4 * PHASE_ACTIVE + PHASE_ACTIVE]);
+  c_holdoff_stays: cover property (phase_steps[4 * PHASE_HOLDOFF + PHASE_HOLDOFF]);
+
+  // Phase changes
+  c_warmup_to_idle: cover property (phase_steps[4 * PHASE_WARMUP + PHASE_IDLE]);
+  c_idle_to_active: cover property (phase_steps[4 * PHASE_IDLE + PHASE_ACTIVE]);
+  c_active_to_holdoff: cover property (phase_steps[4 * PHASE_ACTIVE + PHASE_HOLDOFF]);
+  c_active_to_idle: cover property (phase_steps[4 * PHASE_ACTIVE + PHASE_IDLE]);
+  c_active_to_warmup_truncated: cover property (phase_steps[4 * PHASE_ACTIVE + PHASE_WARMUP]);
+  c_holdoff_to_idle: cover property (phase_steps[4 * PHASE_HOLDOFF + PHASE_IDLE]);
+
+  // Capture clearing
+  c_clear_idle: cover property (capture_clear && held_at_clear[PHASE_IDLE]);
+  c_clear_active_aborted: cover property (capture_clear && held_at_clear[PHASE_ACTIVE]);
+  c_clear_holdoff: cover property (capture_clear && held_at_clear[PHASE_HOLDOFF]);
+
+  // Window output select
+  c_window_windows: cover property (drain.valid && drain.first && drain_hdr.capture.on && drain_hdr.capture.output_sel == OUTPUT_WINDOWS);
+  c_window_both: cover property (drain.valid && drain.first && drain_hdr.capture.on && drain_hdr.capture.output_sel == OUTPUT_BOTH);
+  c_window_events: cover property (drain.valid && drain.first && drain_hdr.capture.on && drain_hdr.capture.output_sel == OUTPUT_EVENTS);
+
+  // Event store
+  // The veto is the one in force for the drain that marks the window.
+  c_coincident_veto_off: cover property (event_status.coincident && !event_veto);
+  c_coincident_veto_on: cover property (event_status.coincident && event_veto);
+  c_event_max_lost: cover property (event_status.lost != 2'd0);
+  c_bank_drop: cover property (event_status.drop);
+
+  // Pulse records
+  c_pulse_record_monitor: cover property (monitor_pulse);
 
 endmodule

@@ -335,7 +335,7 @@ module tb_top;
     .errors        (latency_errors)
   );
 
-  // Connect the loop's cover signals only on the RTL
+  // Connect the loop's and capture's cover signals only on the RTL
   // They are internal, so a netlist run, which defines TB_NO_RECORD_PROBE, leaves them open.
   tb_cover #(.TONES(TONES)) cover_points (
     .clk          (clk),
@@ -378,7 +378,14 @@ module tb_top;
     .max_step         (dut.u_track.window_q.cfg.step),
     .applied          ({dut.u_track.applied_16[1], dut.u_track.applied_16[0]}),
     .decided          ({dut.u_track.decided_16[1], dut.u_track.decided_16[0]}),
-    .estimate         ({dut.u_track.estimate_16[1], dut.u_track.estimate_16[0]})
+    .estimate         ({dut.u_track.estimate_16[1], dut.u_track.estimate_16[0]}),
+    .drain_hdr        (dut.drain_hdr),
+    .capture_write    (dut.u_pulse.mark_q[12].valid && dut.u_pulse.window_q.on),
+    .capture_pair     (dut.u_pulse.mark_q[12].pair),
+    .capture_phase    ({dut.u_pulse.write_state[1].phase, dut.u_pulse.write_state[0].phase}),
+    .event_status     (dut.event_status),
+    .event_veto       (dut.u_event.window_veto_q),
+    .monitor_pulse    (dut.demod_rec.valid && dut.demod_rec.pulse)
 `endif
   );
 
