@@ -579,6 +579,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``capture_step_truncate``
      - a lasting step of the resonance by 1.5 bins down with a maximum length of 6: the pulse is cut and counted, the tone warms up on the new level and triggers no more
      -
+   * - ``capture_holdoff_zero``
+     - a hold-off of zero: a pulse ends below T_t >> R and its tone goes straight back to IDLE, so a short second pulse two windows later triggers and is sent as its own event. The generator requires both triggers, and with a hold-off of 4 the second pulse would not trigger
+     -
    * - ``capture_epoch_abort``
      - long pulses in progress at a settings landing, a restart and a PPS start, each counted in ``CAPTURE_ABORTED`` without an event, and the tones warm up again
      -
