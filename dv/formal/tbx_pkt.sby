@@ -1,7 +1,7 @@
 # Frame builder, 16 tones
-# The held task is unbounded (k-induction, depth 4) and so is the stream task (k-induction, depth 8,
-# with helper properties). Order to 26 cycles and bound to 78 cycles are bounded model checks from
-# reset. Every task leaves the record format free.
+# The held task is unbounded (k-induction, depth 4), and so are the stream and order tasks
+# (k-induction, depth 8, with helper properties). The bound task is a bounded model check from
+# reset to 78 cycles. Every task leaves the record format free.
 
 [tasks]
 stream
@@ -18,8 +18,8 @@ stream: mode prove
 stream: depth 8
 held: mode prove
 held: depth 4
-order: mode bmc
-order: depth 26
+order: mode prove
+order: depth 8
 bound: mode bmc
 bound: depth 78
 bound_tight: mode bmc
@@ -31,7 +31,7 @@ reach: depth 80
 [engines]
 stream: smtbmc yices
 held: smtbmc yices
-order: abc bmc3
+order: smtbmc bitwuzla
 bound: smtbmc yices
 bound_tight: smtbmc yices
 reach: smtbmc bitwuzla
@@ -39,11 +39,16 @@ reach: smtbmc bitwuzla
 [script]
 stream: read_slang -D SYNTHESIS -D HELPERS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 held: read_slang -D SYNTHESIS -D CHECK_HELD tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-order: read_slang -D SYNTHESIS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+order: read_slang -D SYNTHESIS -D HELPERS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 bound: read_slang -D SYNTHESIS -D CHECK_BOUND tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 bound_tight: read_slang -D SYNTHESIS -D CHECK_BOUND -G FRAME_LIMIT=43 tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 prep -top tbx_pkt_formal
+# Map the frame store to flops and split every cell, so that the data bits that the order check
+# does not compare drop out of the model
+order: memory_map
+order: splitcells
+order: opt_clean
 
 [files]
 rtl/tbx_pkg.sv

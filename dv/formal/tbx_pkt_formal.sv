@@ -343,7 +343,7 @@ module tbx_pkt_formal
   endfunction
 
   // Beats written before a write step: the two head beats, the full beats of records, the trailer
-  function automatic int unsigned written(logic [STEP_BITS-1:0] step, logic format);
+  function automatic int unsigned beats_written(logic [STEP_BITS-1:0] step, logic format);
     int unsigned count;
     int unsigned record_bytes;
     record_bytes = format ? TRACKED_RECORD_BYTES : PLAIN_RECORD_BYTES;
@@ -471,11 +471,94 @@ module tbx_pkt_formal
           ? (stored == '0 && read_beat == '0 && write_step == STEP_BITS'(WRITE_IDLE))
           : (32'(reserved) == (write_step == STEP_BITS'(1) ? FRAME_BEATS : 32'(current_length))
                 - 32'(read_beat)
-              && 32'(stored) + 32'(read_beat) == written(write_step, in_format))));
+              && 32'(stored) + 32'(read_beat) == beats_written(write_step, in_format))));
       p_idle : assert (framed || (reserved == (take_open ? LEVEL_BITS'(FRAME_BEATS) : '0)
           && stored == '0 && read_beat == '0 && pipe == '0));
     end
   end
+
+`ifdef CHECK_ORDER
+  // Find the watched beat, in the stream register, the queue, the read in flight or the store
+  localparam int unsigned TOP_ROW = SLOTS / BANKS - 1;
+
+  logic [PIPE_BITS:0][7:0] pipe_data;
+  logic [7:0]              watched_now;
+  logic                    watched_last_now;
+  int unsigned             store_offset;
+  int unsigned             watched_slot;
+  int unsigned             watched_bank;
+  int unsigned             watched_row;
+  logic [7:0]              read_now;
+  logic [7:0]              store_low     [BANKS][TOP_ROW];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_store_low
+    for (genvar row = 0; row < TOP_ROW; row++) begin : g_row
+      assign store_low[bank][row] = dut.u_fifo.g_bank[bank].u_ram.g_flops.mem[row][7:0];
+    end
+  end
+
+  always_comb begin
+    logic [1:0]           entry;
+    logic [PIPE_BITS-1:0] place;
+    read_now = dut.u_fifo.read_data[7:0];
+    pipe_data = '0;
+    place     = '0;
+    if (dut.u_fifo.out_valid_q) begin
+      pipe_data[0] = dut.u_fifo.out_data_q[7:0];
+      place        = PIPE_BITS'(1);
+    end
+    for (int unsigned j = 0; j < QUEUE_DEPTH; j++) begin
+      entry = 2'((32'(queue_head) + j) % QUEUE_DEPTH);
+      if (j < 32'(queue_count)) begin
+        pipe_data[place] = dut.u_fifo.queue_data_q[entry][7:0];
+        place            = place + 1'b1;
+      end
+    end
+    if (dut.u_fifo.rd_inflight_q) begin
+      pipe_data[place] = read_now;
+    end
+  end
+
+  // Place the watched beat in the store by compare, which the solver takes far better than a divide
+  assign store_offset = 32'(ahead) - 32'(pipe);
+  assign watched_slot = (rd_index + store_offset >= SLOTS) ? rd_index + store_offset - SLOTS
+                                                            : rd_index + store_offset;
+
+  always_comb begin
+    watched_bank = 0;
+    watched_row  = 0;
+    for (int unsigned row = 0; row <= TOP_ROW; row++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (watched_slot == row * BANKS + bank) begin
+          watched_bank = bank;
+          watched_row  = row;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (32'(ahead) < 32'(pipe)) begin
+      watched_now      = pipe_data[ahead[PIPE_BITS:0]];
+      watched_last_now = pipe_last[ahead[PIPE_BITS:0]];
+    end else begin
+      watched_now = (watched_row == TOP_ROW) ? dut.u_fifo.top_row_q[watched_bank][7:0]
+                                              : store_low[watched_bank][watched_row];
+      watched_last_now = 32'(read_beat) + store_offset == 32'(dut.frame_final_q);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      p_in_flight_follows : assert (32'(in_flight) == 32'(stored) + 32'(pipe));
+      p_in_beat_follows : assert (32'(in_beat)
+          == (beats_written(write_step, in_format) == 32'(current_length)
+              ? 0 : beats_written(write_step, in_format)));
+      p_watched_held : assert (!armed || (watched_now == watched_data
+          && watched_last_now == watched_last));
+    end
+  end
+`endif
 `endif
 
   // Properties
