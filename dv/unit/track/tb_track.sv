@@ -2,6 +2,7 @@
 
 module tb_track_env
   import tbx_pkg::*;
+  import tb_unit_pkg::*;
 #(
     parameter cfg_t CFG = CFG_SMALL,
     parameter logic [31:0] SEED = 32'h1
@@ -665,13 +666,9 @@ module tb_track_env
     access_t access;
     logic [31:0] word;
 
-    fd = $fopen($sformatf("%s/track_%0d.txt", vectors, TONES), "r");
-    if (fd == 0) $fatal(1, "tb_track[%s]: cannot open %s/track_%0d.txt", label, vectors, TONES);
+    fd = open_vectors($sformatf("tb_track[%s]", label), $sformatf("%s/track_%0d.txt", vectors, TONES));
     line_number = 0;
-    while ($fgets(line, fd) > 0) begin
-      line_number++;
-      items = $sscanf(line, "%s", keyword);
-      if (items != 1) continue;
+    while (next_command(fd, line, keyword, line_number)) begin
       case (keyword)
         "build": begin
           items = $sscanf(line, "%s %d %d", keyword, value[0], value[1]);
@@ -746,7 +743,7 @@ module tb_track_env
     release_pending = 1'b0;
     access_pending = 1'b0;
     window_number = 0;
-    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "tb_track: give the vector folder with +vectors=DIR");
+    vectors = vector_folder("tb_track");
 
     rst_n = 1'b0;
     drain = junk_drain();
@@ -815,16 +812,15 @@ module tb_track;
   end
 
   // Stop a hung run
-  initial begin
-    cycle = 0;
-    while (cycle < WATCHDOG_CYCLES) begin
-      @(posedge clk);
-      cycle++;
-    end
-    $display("ERROR tb_track: watchdog expired after %0d cycles, builds done %b %b, faults %0d %0d", cycle,
-             small_done, product_done, small_faults, product_faults);
-    $fatal(1, "tb_track: watchdog");
-  end
+  tb_watchdog #(
+      .BENCH ("tb_track"),
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail($sformatf(", builds done %b %b, faults %0d %0d", small_done, product_done, small_faults,
+                        product_faults)),
+      .cycle (cycle)
+  );
 
   initial begin
     $display("tb_track: start");
