@@ -8,4 +8,6 @@ dv/macros/fakeram_32x46.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_pulse_tone.sv
 rtl/tbx_pulse.sv
+dv/unit/tb_unit_pkg.sv
+dv/unit/tb_watchdog.sv
 dv/unit/pulse/tb_pulse.sv

@@ -2,6 +2,7 @@
 
 module tb_pulse_env
   import tbx_pkg::*;
+  import tb_unit_pkg::*;
 #(
     parameter cfg_t CFG = CFG_SMALL,
     parameter logic [31:0] SEED = 32'h1
@@ -618,15 +619,11 @@ module tb_pulse_env
     access_t access;
     logic [31:0] word;
 
-    fd = $fopen($sformatf("%s/pulse_%0d.txt", vectors, TONES), "r");
-    if (fd == 0) $fatal(1, "tb_pulse[%s]: cannot open %s/pulse_%0d.txt", label, vectors, TONES);
+    fd = open_vectors($sformatf("tb_pulse[%s]", label), $sformatf("%s/pulse_%0d.txt", vectors, TONES));
     received_fd = $fopen($sformatf("%s/received_%0d.txt", vectors, TONES), "w");
     if (received_fd == 0) $fatal(1, "tb_pulse[%s]: cannot write %s/received_%0d.txt", label, vectors, TONES);
     line_number = 0;
-    while ($fgets(line, fd) > 0) begin
-      line_number++;
-      items = $sscanf(line, "%s", keyword);
-      if (items != 1) continue;
+    while (next_command(fd, line, keyword, line_number)) begin
       case (keyword)
         "build": begin
           items = $sscanf(line, "%s %d %d", keyword, value[0], value[1]);
@@ -678,7 +675,7 @@ module tb_pulse_env
     window_number = 0;
     received_fd = 0;
     received_count = 0;
-    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "tb_pulse: give the vector folder with +vectors=DIR");
+    vectors = vector_folder("tb_pulse");
 
     rst_n = 1'b0;
     drive_idle();
@@ -749,16 +746,15 @@ module tb_pulse;
   end
 
   // Stop a hung run
-  initial begin
-    cycle = 0;
-    while (cycle < WATCHDOG_CYCLES) begin
-      @(posedge clk);
-      cycle++;
-    end
-    $display("ERROR tb_pulse: watchdog expired after %0d cycles, builds done %b %b, faults %0d %0d", cycle,
-             small_done, product_done, small_faults, product_faults);
-    $fatal(1, "tb_pulse: watchdog");
-  end
+  tb_watchdog #(
+      .BENCH ("tb_pulse"),
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail($sformatf(", builds done %b %b, faults %0d %0d", small_done, product_done, small_faults,
+                        product_faults)),
+      .cycle (cycle)
+  );
 
   initial begin
     $display("tb_pulse: start");
