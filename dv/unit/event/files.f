@@ -7,4 +7,6 @@ dv/macros/fakeram_256x128.sv
 dv/macros/fakeram_32x46.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_event.sv
+dv/unit/tb_unit_pkg.sv
+dv/unit/tb_watchdog.sv
 dv/unit/event/tb_event.sv

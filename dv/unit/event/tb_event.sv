@@ -2,6 +2,7 @@
 
 module tb_event_env
   import tbx_pkg::*;
+  import tb_unit_pkg::*;
 #(
     parameter cfg_t CFG = CFG_SMALL,
     parameter logic [31:0] SEED = 32'h1
@@ -392,16 +393,10 @@ module tb_event_env
     logic [TIME_BITS-1:0] stamp;
 
     path = $sformatf("%s/event_%0d.txt", vectors, TONES);
-    fd   = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "tb_event[%s]: cannot open %s", label, path);
+    fd   = open_vectors($sformatf("tb_event[%s]", label), path);
     line_number = 0;
     end_cycle   = -1;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      items = $sscanf(line, "%s", keyword);
-      if (items != 1) continue;
+    while (next_command(fd, line, keyword, line_number)) begin
       case (keyword)
         "build": begin
           items = $sscanf(line, "%s %d %d %d", keyword, value[0], value[1], value[2]);
@@ -607,8 +602,7 @@ module tb_event_env
     reset_left = 0;
     reset_edges = 0;
     reading = 1'b0;
-    if (!$value$plusargs("vectors=%s", vectors))
-      $fatal(1, "tb_event: give the vector folder with +vectors=DIR");
+    vectors = vector_folder("tb_event");
     read_vectors();
     $display(
         "tb_event[%s]: %0d windows, %0d reader slots, %0d checks, %0d resets, ending at cycle %0d",
@@ -690,16 +684,15 @@ module tb_event;
   end
 
   // Stop a hung run
-  initial begin
-    cycle = 0;
-    while (cycle < WATCHDOG_CYCLES) begin
-      @(posedge clk);
-      cycle++;
-    end
-    $display("ERROR tb_event: watchdog expired after %0d cycles, builds done %b %b, faults %0d %0d",
-             cycle, small_done, product_done, small_faults, product_faults);
-    $fatal(1, "tb_event: watchdog");
-  end
+  tb_watchdog #(
+      .BENCH ("tb_event"),
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail($sformatf(", builds done %b %b, faults %0d %0d", small_done, product_done, small_faults,
+                        product_faults)),
+      .cycle (cycle)
+  );
 
   initial begin
     $display("tb_event: start");
