@@ -2,6 +2,7 @@
 
 module tb_anly;
   import tbx_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam cfg_t CFG = CFG_BUILD;
   localparam int unsigned MAX_CYCLES = 8192;
@@ -55,7 +56,6 @@ module tb_anly;
 
   string                               vectors;
   int unsigned                         errors = 0;
-  int unsigned                         cycles;
   int unsigned                         outputs_checked = 0;
   int unsigned                         flags_checked = 0;
   int unsigned                         events_seen = 0;
@@ -97,14 +97,14 @@ module tb_anly;
   );
 
   // Stop a run that hangs
-  initial cycles = 0;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG_CYCLES) begin
-      $fatal(1, "tb_anly: watchdog expired after %0d cycles", cycles);
-    end
-  end
+  tb_watchdog #(
+      .BENCH ("tb_anly"),
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail(""),
+      .cycle ()
+  );
 
   function automatic void report(string what);
     errors++;
@@ -129,17 +129,12 @@ module tb_anly;
     int unsigned measured;
     int offset_khz;
 
-    if (!$value$plusargs("vectors=%s", vectors)) begin
-      $fatal(1, "tb_anly: give the vector folder with +vectors=DIR");
-    end
+    vectors = vector_folder("tb_anly");
     $readmemh({vectors, "/stim.hex"}, stim_mem);
     $readmemh({vectors, "/expect.hex"}, expect_mem);
     $readmemh({vectors, "/estimate.hex"}, estimate_mem);
 
-    fd = $fopen({vectors, "/segments.txt"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "tb_anly: cannot open %s/segments.txt", vectors);
-    end
+    fd = open_vectors("tb_anly", {vectors, "/segments.txt"});
     while (!$feof(
         fd
     )) begin
@@ -165,10 +160,7 @@ module tb_anly;
     end
     $fclose(fd);
 
-    fd = $fopen({vectors, "/sweep.txt"}, "r");
-    if (fd == 0) begin
-      $fatal(1, "tb_anly: cannot open %s/sweep.txt", vectors);
-    end
+    fd = open_vectors("tb_anly", {vectors, "/sweep.txt"});
     while (!$feof(
         fd
     )) begin
