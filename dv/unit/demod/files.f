@@ -10,4 +10,6 @@ rtl/tbx_desc_fifo.sv
 rtl/tbx_demod_acc.sv
 rtl/tbx_result_buf.sv
 rtl/tbx_demod.sv
+dv/unit/tb_unit_pkg.sv
+dv/unit/tb_watchdog.sv
 dv/unit/demod/tb_demod.sv

@@ -4,6 +4,7 @@ module tb_demod #(
     parameter int unsigned TRACK_LATENCY = tbx_pkg::LAT_TRACK
 );
   import tbx_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam cfg_t CFG = CFG_BUILD;
   localparam int unsigned TONES = CFG.tones;
@@ -156,12 +157,17 @@ module tb_demod #(
     forever begin
       @(posedge clk);
       cycle++;
-      if (cycle > longint'(WATCHDOG_CYCLES)) begin
-        $fatal(1, "tb_demod: watchdog after %0d cycles, %0d of %0d frames seen", cycle,
-               frames_done, exp_frames);
-      end
     end
   end
+
+  tb_watchdog #(
+      .BENCH ("tb_demod"),
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail($sformatf(", %0d of %0d frames seen", frames_done, exp_frames)),
+      .cycle ()
+  );
 
   // Load the expected windows, discards, take policies and counts
   task automatic load_vectors();
@@ -185,8 +191,7 @@ module tb_demod #(
     logic [7:0] position;
     logic [7:0] prior;
 
-    fd = $fopen({vectors, "/counts.txt"}, "r");
-    if (fd == 0) $fatal(1, "tb_demod: cannot open %s/counts.txt", vectors);
+    fd = open_vectors("tb_demod", {vectors, "/counts.txt"});
     items = $fscanf(
         fd,
         "%d %d %d %d %d %d %d %d",
@@ -207,8 +212,7 @@ module tb_demod #(
              exp_windows, exp_policies, exp_discards);
     end
 
-    fd = $fopen({vectors, "/takes.txt"}, "r");
-    if (fd == 0) $fatal(1, "tb_demod: cannot open %s/takes.txt", vectors);
+    fd = open_vectors("tb_demod", {vectors, "/takes.txt"});
     for (int k = 0; k < exp_policies; k++) begin
       items = $fscanf(fd, "%d %d", policy, policy_delay[k]);
       if (items != 2) $fatal(1, "tb_demod: bad takes.txt line %0d", k);
@@ -216,8 +220,7 @@ module tb_demod #(
     end
     $fclose(fd);
 
-    fd = $fopen({vectors, "/windows.txt"}, "r");
-    if (fd == 0) $fatal(1, "tb_demod: cannot open %s/windows.txt", vectors);
+    fd = open_vectors("tb_demod", {vectors, "/windows.txt"});
     begin
       int frames = 0;
       for (int w = 0; w < exp_windows; w++) begin
@@ -256,8 +259,7 @@ module tb_demod #(
     end
     $fclose(fd);
 
-    fd = $fopen({vectors, "/discards.txt"}, "r");
-    if (fd == 0) $fatal(1, "tb_demod: cannot open %s/discards.txt", vectors);
+    fd = open_vectors("tb_demod", {vectors, "/discards.txt"});
     for (int d = 0; d < exp_discards; d++) begin
       items = $fscanf(fd, "%h %h %h %h", tag, index, position, prior);
       if (items != 4) $fatal(1, "tb_demod: bad discards.txt line %0d", d);
@@ -325,9 +327,7 @@ module tb_demod #(
     logic [CHANNELS*32-1:0] chan;
     logic [2*TONES-1:0] signs;
 
-    if (!$value$plusargs("vectors=%s", vectors)) begin
-      $fatal(1, "tb_demod: give the vector folder with +vectors=DIR");
-    end
+    vectors = vector_folder("tb_demod");
     load_vectors();
 
     rst_n         = 1'b0;
@@ -344,8 +344,7 @@ module tb_demod #(
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    fd = $fopen({vectors, "/stim.txt"}, "r");
-    if (fd == 0) $fatal(1, "tb_demod: cannot open %s/stim.txt", vectors);
+    fd = open_vectors("tb_demod", {vectors, "/stim.txt"});
     index = 0;
     lines = 0;
     forever begin
