@@ -2,6 +2,7 @@
 
 module tb_synth;
   import tbx_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam cfg_t CFG = CFG_BUILD;
   localparam int unsigned TONES = CFG.tones;
@@ -36,7 +37,6 @@ module tb_synth;
   int unsigned synth_clip_total;
   int unsigned errors = 0;
   int unsigned cycle = 0;
-  int unsigned clocks = 0;
   int unsigned fft_done = 0;
   int unsigned load_cycles;
   int unsigned load_csum_total;
@@ -87,11 +87,16 @@ module tb_synth;
   );
 
   // Stop a hung run, or one that has already failed many times over
+  tb_watchdog #(
+      .BENCH ("tb_synth"),
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail(""),
+      .cycle ()
+  );
+
   always @(posedge clk) begin
-    clocks++;
-    if (clocks > WATCHDOG_CYCLES) begin
-      $fatal(1, "tb_synth: watchdog expired after %0d cycles", clocks);
-    end
     if (errors > 100) begin
       $fatal(1, "tb_synth: stopping after %0d errors", errors);
     end
@@ -454,9 +459,7 @@ module tb_synth;
 
   initial begin
     int unsigned last_cycle;
-    if (!$value$plusargs("vectors=%s", vectors)) begin
-      $fatal(1, "tb_synth: +vectors=DIR is required");
-    end
+    vectors = vector_folder("tb_synth");
     load_bank();
     load_load_run();
     measure_prototype();
