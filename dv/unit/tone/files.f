@@ -15,6 +15,8 @@ rtl/tbx_stage.sv
 rtl/tbx_table.sv
 rtl/tbx_pps.sv
 rtl/tbx_time.sv
+dv/unit/tb_unit_pkg.sv
+dv/unit/tb_watchdog.sv
 dv/unit/tone/tb_tone_stage.sv
 dv/unit/tone/tb_tone_time.sv
 dv/unit/tone/tb_tone.sv

@@ -2,6 +2,7 @@
 
 module tb_tone;
   import tbx_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam cfg_t CFG = CFG_SMALL;
   localparam int unsigned TONES = CFG.tones;
@@ -10,7 +11,7 @@ module tb_tone;
   localparam int unsigned CORDIC_LATENCY = 5;
   localparam int unsigned RESET_CYCLES = 5;
   localparam longint unsigned PROGRESS_CYCLES = 20000;
-  localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
 
   localparam int unsigned STAGE_WORD_BITS = $bits(stage_wr_t) - 1 - TONE_INDEX_BITS;
   localparam int unsigned STAGE_SETTLE_CYCLES = 4;
@@ -47,7 +48,6 @@ module tb_tone;
   int unsigned                                      time_errors;
 
   string                                            vectors;
-  longint unsigned                                  cycle_count;
   int unsigned                                      errors;
 
   tbx_tone #(
@@ -107,25 +107,23 @@ module tb_tone;
     assign staged_words[2*lane+1] = dut.g_group[GROUP].g_lane[SLOT].u_lane.staged[1];
   end
 
-  // Toggle the clock and watch the cycle count
+  // Toggle the clock
   initial begin
     clk = 1'b0;
-    cycle_count = 0;
     forever begin
       #5 clk = 1'b1;
-      cycle_count++;
-      if (cycle_count > WATCHDOG_CYCLES) $fatal(1, "tb_tone: watchdog expired");
       #5 clk = 1'b0;
     end
   end
 
-  // Open a vector file
-  function automatic int open_vectors(string name);
-    int fd;
-    fd = $fopen({vectors, "/", name}, "r");
-    if (fd == 0) $fatal(1, "tb_tone: cannot open %s/%s", vectors, name);
-    return fd;
-  endfunction
+  tb_watchdog #(
+      .BENCH ("tb_tone"),
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail(""),
+      .cycle ()
+  );
 
   // Report a mismatch and stop after a few
   task automatic fail(string what);
@@ -157,7 +155,7 @@ module tb_tone;
     int fd;
     logic [31:0] expected[ANGLES];
     $display("tb_tone: CORDIC over %0d angles", ANGLES);
-    fd = open_vectors("cordic.txt");
+    fd = open_vectors("tb_tone", {vectors, "/cordic.txt"});
     for (int angle = 0; angle < ANGLES; angle++) begin
       if ($fscanf(fd, "%h", expected[angle]) != 1) $fatal(1, "tb_tone: cordic.txt too short");
     end
@@ -191,7 +189,7 @@ module tb_tone;
     logic [3:0] angle_known;
     logic [LANES-1:0][PHASE_BITS-1:0] angles_expected;
 
-    fd = open_vectors("cycles.txt");
+    fd = open_vectors("tb_tone", {vectors, "/cycles.txt"});
     reset_dut();
     cycle = 0;
     forever begin
@@ -325,7 +323,7 @@ module tb_tone;
     errors = 0;
     stage_go = 1'b0;
     time_go = 1'b0;
-    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "tb_tone: +vectors=DIR is required");
+    vectors = vector_folder("tb_tone");
     reset_dut();
     check_cordic();
     play_cycles();
