@@ -9,5 +9,7 @@ rtl/tbx_ram_sp.sv
 rtl/tbx_qmon.sv
 rtl/tbx_pkt_fifo.sv
 rtl/tbx_pkt.sv
+dv/unit/tb_unit_pkg.sv
+dv/unit/tb_watchdog.sv
 dv/unit/pkt/tb_pkt_env.sv
 dv/unit/pkt/tb_pkt.sv

@@ -2,6 +2,7 @@
 
 module tb_pkt_env
   import tbx_pkg::*;
+  import tb_unit_pkg::*;
 #(
     parameter cfg_t CFG = CFG_SMALL,
     parameter int unsigned SEED = 1
@@ -259,14 +260,9 @@ module tb_pkt_env
     logic [63:0] field[$];
     beat_t beat;
 
-    if (!$value$plusargs("vectors=%s", dir)) begin
-      $fatal(1, "tb_pkt: no +vectors=DIR given");
-    end
+    dir  = vector_folder("tb_pkt");
     path = $sformatf("%s/stim_%0d.txt", dir, TONES);
-    fd   = $fopen(path, "r");
-    if (fd == 0) begin
-      $fatal(1, "tb_pkt: cannot open %s", path);
-    end
+    fd   = open_vectors("tb_pkt", path);
     frame_total = 0;
     beats = 0;
     while ($fgets(
@@ -353,10 +349,7 @@ module tb_pkt_env
     $fclose(fd);
 
     path = $sformatf("%s/expect_%0d.txt", dir, TONES);
-    fd   = $fopen(path, "r");
-    if (fd == 0) begin
-      $fatal(1, "tb_pkt: cannot open %s", path);
-    end
+    fd   = open_vectors("tb_pkt", path);
     while (!$feof(
         fd
     )) begin
