@@ -7,4 +7,5 @@ dv/macros/fakeram_256x128.sv
 dv/macros/fakeram_32x46.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_qmon.sv
+dv/unit/tb_unit_pkg.sv
 dv/unit/qmon/tb_qmon.sv

@@ -2,6 +2,7 @@
 
 module tb_qmon;
   import tbx_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam cfg_t CFG = CFG_SMALL;
   localparam int unsigned TONES = CFG.tones;
@@ -107,8 +108,7 @@ module tb_qmon;
     string text;
     logic [63:0] field[$];
 
-    fd = $fopen({vectors, "/stimulus.txt"}, "r");
-    if (fd == 0) $fatal(1, "tb_qmon: cannot open %s/stimulus.txt", vectors);
+    fd = open_vectors("tb_qmon", {vectors, "/stimulus.txt"});
     line_number = 0;
     while ($fgets(text, fd) > 0) begin
       stimulus_t entry;
@@ -147,8 +147,7 @@ module tb_qmon;
     end
     $fclose(fd);
 
-    fd = $fopen({vectors, "/expected.txt"}, "r");
-    if (fd == 0) $fatal(1, "tb_qmon: cannot open %s/expected.txt", vectors);
+    fd = open_vectors("tb_qmon", {vectors, "/expected.txt"});
     line_number = 0;
     while ($fgets(text, fd) > 0) begin
       expected_t entry;
@@ -284,7 +283,7 @@ module tb_qmon;
     sent_in_segment = 0;
     received_in_segment = 0;
     events_in_segment = 0;
-    if (!$value$plusargs("vectors=%s", vectors)) vectors = ".";
+    vectors = vector_folder("tb_qmon");
     load_vectors();
     received_file = $fopen({vectors, "/received.txt"}, "w");
 
