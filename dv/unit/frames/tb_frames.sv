@@ -2,6 +2,7 @@
 
 module tb_frames;
   import tb_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int TONES = 64;
   localparam int BEATS = 3 + 3 * TONES / 4;
@@ -79,8 +80,7 @@ module tb_frames;
     string line;
     string words[$];
     int    fd;
-    fd = $fopen({dir, "/stream.txt"}, "r");
-    if (fd == 0) $fatal(1, "tb_frames: cannot open %s/stream.txt", dir);
+    fd = open_vectors("tb_frames", {dir, "/stream.txt"});
     while ($fgets(line, fd) > 0) begin
       if (blank_line(line)) continue;
       split_words(line, words);
@@ -168,11 +168,21 @@ module tb_frames;
     end
   end
 
+  // Stop a hung run
+  tb_watchdog #(
+      .BENCH ("tb_frames"),
+      .CYCLES(WATCHDOG)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail($sformatf(", %0d of %0d frames checked", seen, checked_frames)),
+      .cycle ()
+  );
+
   // Run, then close the checker
   initial begin
     repeat (4) @(posedge clk);
     active <= 1'b1;
-    wait ((position == frames.size() && seen == checked_frames) || cycle > WATCHDOG);
+    wait (position == frames.size() && seen == checked_frames);
     @(posedge clk);
     finish <= 1'b1;
     wait (check_done);
