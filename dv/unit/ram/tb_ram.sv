@@ -232,16 +232,14 @@ module tb_ram;
   end
 
   // Stop a hung run
-  initial begin
-    cycle = 0;
-    while (cycle < WATCHDOG_CYCLES) begin
-      @(posedge clk);
-      cycle++;
-    end
-    $display("ERROR tb_ram: watchdog expired after %0d cycles, %0d of %0d sets done", cycle,
-             $countones(ready) - 1, SETS);
-    $fatal(1, "tb_ram: watchdog");
-  end
+  tb_watchdog #(
+      .BENCH ("tb_ram"),
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail($sformatf(", %0d of %0d sets done", $countones(ready) - 1, SETS)),
+      .cycle (cycle)
+  );
 
   initial begin
     int unsigned total;
