@@ -20,5 +20,6 @@ rtl/tbx_capture_regs.sv
 rtl/tbx_regs.sv
 rtl/tbx_pps.sv
 rtl/tbx_time.sv
+dv/unit/tb_watchdog.sv
 dv/unit/regs/tb_regs_env.sv
 dv/unit/regs/tb_regs.sv

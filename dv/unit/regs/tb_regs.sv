@@ -37,14 +37,14 @@ module tb_regs;
   end
 
   // Stop a hung run
-  initial begin
-    cycle = 0;
-    while (cycle < WATCHDOG_CYCLES) begin
-      @(posedge clk);
-      cycle++;
-    end
-    $fatal(1, "tb_regs: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-  end
+  tb_watchdog #(
+      .BENCH ("tb_regs"),
+      .CYCLES(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk   (clk),
+      .detail(""),
+      .cycle (cycle)
+  );
 
   initial begin
     $display("tb_regs: start");
