@@ -7,6 +7,9 @@ module tbx_csum
   import tbx_pkg::HEADROOM_BITS;
   import tbx_pkg::LANE_VALUE_BITS;
   import tbx_pkg::SAMPLE_BITS;
+  import tbx_pkg::wide_sample_t;
+  import tbx_pkg::clamp;
+  import tbx_pkg::clips;
   import tbx_pkg::lane_value_t;
   import tbx_pkg::tick_t;
   import tbx_pkg::csum_out_t;
@@ -39,9 +42,6 @@ module tbx_csum
   localparam int unsigned SECOND_BITS = FIRST_BITS + 1;
   localparam int unsigned THIRD_BITS = SECOND_BITS + 2;
   localparam int unsigned SUM_BITS = 20;
-
-  localparam logic signed [SUM_BITS-1:0] SAMPLE_MAX = SUM_BITS'((1 << (SAMPLE_BITS - 1)) - 1);
-  localparam logic signed [SUM_BITS-1:0] SAMPLE_MIN = -SUM_BITS'(1 << (SAMPLE_BITS - 1));
 
   logic signed [FIRST_BITS-1:0] first_re[CHANNELS][COUNT_FIRST];
   logic signed [FIRST_BITS-1:0] first_im[CHANNELS][COUNT_FIRST];
@@ -145,14 +145,9 @@ module tbx_csum
 
     always_ff @(posedge clk) begin
       if (!tick.cs_first) begin
-        chan_re[c] <= SAMPLE_BITS'(
-            (shifted_re[c] > SAMPLE_MAX) ? SAMPLE_MAX :
-            (shifted_re[c] < SAMPLE_MIN) ? SAMPLE_MIN : shifted_re[c]);
-        chan_im[c] <= SAMPLE_BITS'(
-            (shifted_im[c] > SAMPLE_MAX) ? SAMPLE_MAX :
-            (shifted_im[c] < SAMPLE_MIN) ? SAMPLE_MIN : shifted_im[c]);
-        channel_clip[c] <= (shifted_re[c] > SAMPLE_MAX) || (shifted_re[c] < SAMPLE_MIN) ||
-            (shifted_im[c] > SAMPLE_MAX) || (shifted_im[c] < SAMPLE_MIN);
+        chan_re[c] <= clamp(wide_sample_t'(shifted_re[c]));
+        chan_im[c] <= clamp(wide_sample_t'(shifted_im[c]));
+        channel_clip[c] <= clips(wide_sample_t'(shifted_re[c])) || clips(wide_sample_t'(shifted_im[c]));
       end
     end
   end
