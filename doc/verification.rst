@@ -1269,7 +1269,23 @@ The other files were drawn once their capture changes were in the tree, with up 
 
 The first 23 commands added M231 to M288. Six of those faults did not compile. M253 trips the frame builder's check that an event frame fits the store, M263 and M264 reverse the tone selects of the register file's table and region, and M283, M286 and M287 select past the end of a counter step or sum. The next three commands drew their replacements, M289, M290 and M291. M291 did not compile either, and the last command replaced it. The drawer numbers a row one past the highest id in the table, so it named that row M291 again, and the row was renumbered M292 so that no id names two faults. The keyword rule finds no other control line of ``tbx_regs`` that the first list reaches, so M290 comes from the second list, and ``tbx_counters`` has no datapath line left, so it keeps one datapath row. M264 is the fault refused earlier as M195. Its refused line had not followed the register file's capture edits, so the refused lines were moved along with the edits since release 1.1, and the three whose text changed left ``refused.tsv``.
 
-``tbx_pkg`` and ``tbx_top`` have no row on their capture lines. The first list reaches one changed line in each, and the others are constants and connections for the second list. A package constant also reaches the expectations of the unit testbenches, so their rows need a top-level capture case as their test, as the tracking rows of both files run ``case-track_step_converge``.
+The first list reaches one changed line in each of ``tbx_pkg`` and ``tbx_top``, and their other changed lines are constants and connections for the second list. A package constant also reaches the expectations of the unit testbenches, so the rows of both files take a top-level capture case as their test, as the tracking rows of both files run ``case-track_step_converge``. The package rows run ``case-capture_events_single``, and the top-level rows run ``case-capture_track_rest``, the closed loop with capture in BOTH mode, because the connections they change reach the loop, the event store and the register file. They were drawn with the missing datapath rows of ``tbx_settings``, which come from the second list:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --operators second --kind datapath --count 2 regs=unit-regs:rtl/tbx_settings.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 1 pkg=case-capture_events_single:rtl/tbx_pkg.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --operators second --kind datapath --count 2 pkg=case-capture_events_single:rtl/tbx_pkg.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 1 top=case-capture_track_rest:rtl/tbx_top.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --operators second --kind datapath --count 3 top=case-capture_track_rest:rtl/tbx_top.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --operators second --kind datapath --count 2 pkg=case-capture_events_single:rtl/tbx_pkg.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 1 anly=unit-anly:rtl/tbx_pkg.sv
+
+The first five commands added M293 to M301. M295 and M297 did not compile: M295 makes the event frame's beat count negative, which trips the frame builder's check that an event frame fits the store, and M297 raises the pulse lead, which trips the loop's check that pairs leave in the cycle after their pulse bits. Both left the table for ``refused.tsv``, and the sixth command drew M304 and M305 in their place.
+
+Two rows were added by hand beside the draw, one on each term of the loop's pulse gate in ``tbx_track_tone``, the terms that make a pulse record neither usable nor an outlier. M302 drops the pulse term from the usable test and M303 drops it from the outlier test, so that the loop takes pulse records as it would with capture off. Their test is ``case-capture_track_rest``, in which two tones at rest take pulses that the loop would follow if it used them.
+
+The front end's clip test then moved from ``tbx_adcfe`` into the package beside the sample clamp. ``scripts/follow_mutants.py`` moved the four rows below it (M04, M19, M50, M89), and it dropped five refused lines whose recorded line no longer held their text (those of M61, M77, M97, M104 and M117, whose lines had moved or changed before). The last command drew M306 on the clip test, with the front end's unit testbench as its test. The change removes lines from ``tbx_adcfe`` and adds none, so that file has no changed line to draw.
 
 .. list-table:: Rows of the files changed since release 1.1
    :header-rows: 1
@@ -1278,6 +1294,10 @@ The first 23 commands added M231 to M288. Six of those faults did not compile. M
      - Control rows on changed lines
      - Datapath rows on changed lines
      - All rows
+   * - ``tbx_adcfe``
+     - 0
+     - 0
+     - 3
    * - ``tbx_capture_regs``
      - 3
      - 3
@@ -1300,8 +1320,8 @@ The first 23 commands added M231 to M288. Six of those faults did not compile. M
      - 6
    * - ``tbx_pkg``
      - 0
-     - 0
-     - 3
+     - 4
+     - 7
    * - ``tbx_pkt``
      - 3
      - 3
@@ -1332,26 +1352,35 @@ The first 23 commands added M231 to M288. Six of those faults did not compile. M
      - 11
    * - ``tbx_settings``
      - 2
-     - 1
-     - 11
+     - 3
+     - 13
    * - ``tbx_time``
      - 0
      - 3
      - 17
    * - ``tbx_top``
-     - 0
-     - 0
+     - 1
      - 3
+     - 7
    * - ``tbx_track``
      - 3
      - 3
      - 9
    * - ``tbx_track_tone``
+     - 5
      - 3
-     - 3
-     - 9
+     - 11
 
-``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. ``tbx_result_buf`` has two drawable lines only. The table now holds 241 faults.
+``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. The two hand rows count among the control rows of ``tbx_track_tone``. The table now holds 253 faults.
+
+Eleven files stay short of three rows of a kind on their changed lines, because they have fewer drawable changed lines of that kind or because faults on those lines did not compile. The counts below are the changed lines that either operator list reaches, by the drawer's keyword rule:
+
+* ``tbx_adcfe`` has no changed line left, as its only change since release 1.1 removes the clip test.
+* ``tbx_change``, ``tbx_demod``, ``tbx_pkg`` and ``tbx_time`` have no drawable control line (8, 5, 19 and 3 drawable datapath lines).
+* ``tbx_counters`` has 3 drawable datapath lines, and the faults on two of them (M286, M287) did not compile.
+* ``tbx_qmon`` has 2 drawable control lines and 1 datapath line, and ``tbx_result_buf`` 2 datapath lines and no control line.
+* ``tbx_regs`` has 3 drawable control lines. The faults on the two that the first list reaches (M263, M264) did not compile, so its one control row (M290) comes from the second list.
+* ``tbx_settings`` has 2 drawable control lines, and ``tbx_top`` 1.
 
 Of the 73 capture rows, 65 are caught by their unit testbench. M229 is caught only by the event store's own assertion that the header counts settle by t_r, because the flag that it changes feeds nothing else. Eight are proved equivalent as described below. Three survived their testbenches at first, and each got the stimulus that catches it:
 
