@@ -6,10 +6,10 @@
 [tasks]
 stream
 held
-order
-bound
+order: mapped
+bound: mapped
 # Frame bound one cycle short, which must fail
-bound_tight
+bound_tight: mapped
 # Frames of each format after one of the other
 reach
 
@@ -32,9 +32,9 @@ reach: depth 80
 stream: smtbmc yices
 held: smtbmc yices
 order: smtbmc bitwuzla
-bound: smtbmc yices
-bound_tight: smtbmc yices
-reach: smtbmc bitwuzla
+bound: abc bmc3
+bound_tight: abc bmc3
+reach: smtbmc yices
 
 [script]
 stream: read_slang -D SYNTHESIS -D HELPERS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
@@ -45,10 +45,11 @@ bound_tight: read_slang -D SYNTHESIS -D CHECK_BOUND -G FRAME_LIMIT=43 tbx_pkg.sv
 reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 prep -top tbx_pkt_formal
 # Map the frame store to flops and split every cell, so that the data bits that the order check
-# does not compare drop out of the model
-order: memory_map
-order: splitcells
-order: opt_clean
+# does not compare drop out of the model. The bound tasks need the same for the witness of a
+# failure, which the conversion of the engine's trace rejects on the unmapped store.
+mapped: memory_map
+mapped: splitcells
+mapped: opt_clean
 
 [files]
 rtl/tbx_pkg.sv
