@@ -24,7 +24,9 @@ package tb_unit_pkg;
   // Read up to the next line that starts with a word, counting every line read
   function automatic bit next_command(input int fd, output string line, output string keyword,
                                       inout int line_number);
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       line_number++;
       if ($sscanf(line, "%s", keyword) == 1) begin
         return 1'b1;

@@ -4,10 +4,10 @@ module tb_watchdog #(
     parameter string       BENCH  = "tb",
     parameter int unsigned CYCLES = 100_000
 ) (
-    input  logic            clk,
+    input     logic        clk,
     // State of the run, printed when the watchdog expires
-    input  var string       detail,
-    output int unsigned     cycle
+    input var string       detail,
+    output    int unsigned cycle
 );
 
   // Count clock edges and stop a hung run
