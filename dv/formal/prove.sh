@@ -8,23 +8,23 @@ limit=${FORMAL_LIMIT:-240}
 
 # Unit and task of each proof, the longest first
 proofs=(
-  "tbx_demod"
-  "tbx_pkt stream"
-  "tbx_pkt order"
-  "tbx_pps prove"
-  "tbx_pkt bound"
   "tbx_regs pass"
-  "tbx_pkt reach"
   "tbx_regs wait"
   "tbx_regs handshake"
+  "tbx_pkt order"
   "tbx_regs protocol"
+  "tbx_pkt reach"
   "tbx_time cancel"
-  "tbx_pps reach"
+  "tbx_pkt stream"
   "tbx_regs rejected"
   "tbx_track"
+  "tbx_pps prove"
+  "tbx_pps reach"
+  "tbx_pkt bound"
+  "tbx_demod"
   "tbx_desc_fifo"
-  "tbx_time prove"
   "tbx_pkt held"
+  "tbx_time prove"
 )
 
 mkdir -p "$build"
