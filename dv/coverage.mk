@@ -39,13 +39,17 @@ coverage:
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs $(COV_DIR)/cases $(COV_DIR)/unit $(COV_DIR)/coverage.* $(COV_DIR)/annotated
 	@mkdir -p $(COV_DIR)/data $(COV_DIR)/logs
 	+@$(MAKE) --no-print-directory -k $(COV_PARALLEL) $(COV_RUNS)
-	@$(MAKE) --no-print-directory coverage-report
+	@$(MAKE) --no-print-directory coverage-report COV_RUN_COUNT=$(words $(COV_RUNS))
 
 # Merge the runs and check the figures
+# The count of runs comes from the coverage target when it calls this one, so that a case file
+# added while the runs go is not awaited.
+COV_RUN_COUNT ?= $(words $(COV_RUNS))
+
 coverage-report:
 	@found=$$(ls $(COV_DIR)/data/*.dat 2>/dev/null | wc -l); \
-	if [ "$$found" -ne $(words $(COV_RUNS)) ]; then \
-	  echo "coverage: $$found of $(words $(COV_RUNS)) runs left coverage data"; exit 1; \
+	if [ "$$found" -ne $(COV_RUN_COUNT) ]; then \
+	  echo "coverage: $$found of $(COV_RUN_COUNT) runs left coverage data"; exit 1; \
 	fi; \
 	echo "coverage: merging $$found runs"
 	@verilator_coverage --write $(COV_DIR)/coverage.dat --write-info $(COV_DIR)/coverage.info $(COV_DIR)/data/*.dat
