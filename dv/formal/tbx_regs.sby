@@ -17,12 +17,13 @@ rejected: depth 4
 wait_tight: expect fail
 
 [engines]
-# Toggle off the anytime schedule that the engine sets, as for the sequencer's cancel task
-handshake: abc pdr -l
-wait: abc pdr -l
-wait_tight: abc pdr -l
-protocol: abc pdr -l
-pass: abc pdr -l
+# Toggle off the anytime schedule that the engine sets, as for the sequencer's cancel task.
+# Merging the equivalent registers and rewriting the network first halves the time of PDR here.
+handshake: abc scorr; dc2; pdr -l
+wait: abc scorr; dc2; pdr -l
+wait_tight: abc scorr; dc2; pdr -l
+protocol: abc scorr; dc2; pdr -l
+pass: abc scorr; dc2; pdr -l
 rejected: smtbmc yices
 
 [script]
