@@ -3,7 +3,7 @@ Formal verification
 
 Seven units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write, the gate on window starts, the PPS qualifier's recovery from a missing pulse and its expected time after a counter load, and the tracking-change protocol of the change control, the sequencer and the loop. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation. Where a property needs registers that follow the unit, such as the tracking change in flight, the staging words since their read or the channel samples since a cancel, they are written once as a small module (``dv/formal/tbx_<name>_follower.sv``) that the harness and the checker both instantiate.
 
-A property that needs a choice, such as the descriptor or beat to follow, takes it from a free harness input, so the proof covers every choice. A proof is unbounded when PDR or k-induction closes it. Otherwise it is a bounded model check from reset, and the depth in cycles is given in the ``.sby`` file and in the tables below.
+A property that needs a choice, such as the descriptor or beat to follow, takes it from a free harness input, so the proof covers every choice. A proof is unbounded when PDR or k-induction closes it. Otherwise it is a bounded model check from reset, and the depth in cycles is given in the ``.sby`` file and in the tables below. Most k-induction proofs need helper properties, which state how the harness's own registers and the unit's registers follow each other. A helper is asserted and proved like any other property, so it only rules out unreachable states from the induction and assumes nothing.
 
 Running the proofs
 ------------------
@@ -12,7 +12,7 @@ Running the proofs
 
 ``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod``, ``tbx_pkt`` and ``tbx_track`` with the checkers of the units that they contain, and fifteen top-level cases at 64 tones with every checker bound. Four of the cases (``track_mode_cycle``, ``track_commit_cancel``, ``track_commit_at_landing`` and ``track_return_at_request``) run the tracking loop, so the frame builder's checker sees frames of both record formats and a change of format between frames, and the protocol checkers see tracking changes land and be cancelled by a commit or a return to OFF. A failed assertion fails the run, as in ``make test``.
 
-Four tasks are left out of ``make formal``. You run each with ``sby -f dv/formal/<unit>.sby <task>``.
+Three tasks are left out of ``make formal``. You run each with ``sby -f dv/formal/<unit>.sby <task>``.
 
 .. list-table::
    :header-rows: 1
@@ -26,28 +26,70 @@ Four tasks are left out of ``make formal``. You run each with ``sby -f dv/formal
    * - ``tbx_pkt bound_tight``
      - the frame bound one cycle short
      - fails
-   * - ``tbx_pkt stream_any``
-     - the stream properties with the record format free
-     - passes, but takes longer than the limit (see Not proved)
    * - ``tbx_time landings``
      - one tracking landing for each completed tracking pass
      - undecided within the limit (see Not proved)
 
-The proofs closest to the limit are listed below, from the CI run of release 1.1, in which four proofs ran at a time beside the other CI targets. Every other proof took under 50 s. Under a heavier load the times grow, and at a load of 15 to 45 the four longest ran past the limit.
+Every proof was timed by the script of ``make formal`` (``dv/formal/prove.sh``) with ``FORMAL_JOBS=4``, four proofs at a time as in CI, on an 8-core machine that other jobs kept busy. The table gives each proof's time and, in brackets, the one-minute load average read nearest before its end. The times before are those of the proofs as they stood before the helper properties and engines that this chapter describes, in a run during which the load rose from 2 to 27 and was read five times. The times after come from ``make formal FORMAL_JOBS=4`` at a load of 24 to 31, read every 5 s, where the 17 proofs took 65 s in all. A second run right after took 49 s at a load of 28 to 31. Each proof runs on one core, so on an idle machine it takes about its processor time, which was a quarter to a half of these times.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
-     - Time
-   * - ``tbx_pkt stream``
-     - 129 s
+     - Before
+     - After
    * - ``tbx_demod``
-     - 129 s
+     - past the limit of 240 s (load 22)
+     - 5 s (load 31)
+   * - ``tbx_pkt stream``
+     - 227 s (load 19)
+     - 18 s (load 31)
    * - ``tbx_pkt order``
-     - 99 s
+     - 134 s (load 9)
+     - 40 s (load 28)
    * - ``tbx_pps prove``
-     - 63 s
+     - 103 s (load 9)
+     - 8 s (load 30)
+   * - ``tbx_pkt reach``
+     - 125 s (load 22)
+     - 16 s (load 28)
+   * - ``tbx_pkt bound``
+     - 106 s (load 19)
+     - 9 s (load 31)
+   * - ``tbx_regs wait``
+     - 82 s (load 22)
+     - 28 s (load 26)
+   * - ``tbx_regs pass``
+     - 78 s (load 19)
+     - 44 s (load 28)
+   * - ``tbx_regs handshake``
+     - 64 s (load 22)
+     - 21 s (load 25)
+   * - ``tbx_regs protocol``
+     - 25 s (load 22)
+     - 24 s (load 28)
+   * - ``tbx_time cancel``
+     - 9 s (load 22)
+     - 12 s (load 29)
+   * - ``tbx_track``
+     - 12 s (load 22)
+     - 8 s (load 29)
+   * - ``tbx_regs rejected``
+     - 9 s (load 22)
+     - 8 s (load 29)
+   * - ``tbx_pkt held``
+     - 7 s (load 22)
+     - 2 s (load 31)
+   * - ``tbx_pps reach``
+     - 7 s (load 22)
+     - 6 s (load 30)
+   * - ``tbx_desc_fifo``
+     - 5 s (load 22)
+     - 3 s (load 31)
+   * - ``tbx_time prove``
+     - 6 s (load 22)
+     - 2 s (load 31)
+
 
 In both forms a property has the same name, with the prefix ``p_`` in the harness and ``a_`` in the checker.
 
@@ -137,13 +179,15 @@ The bound is tight. Task ``wait_tight`` runs the same proof with a limit of 2T -
      - Proof
    * - ``no_lockout``
      - while locked, a pulse of valid width that began within the tolerance of the expected time qualifies, so after a missing pulse the next good pulse is taken
-     - bounded (BMC, depth 26)
+     - unbounded (k-induction, depth 8)
    * - ``accept``, ``events``, ``state``
      - qualification, the runt, outside, miss and re-acquisition events, the lock and the captured time equal those of a reference that keeps the expected time as an absolute 64-bit value. At a counter load the reference sets it to T0 - 4(W + 3) + Tp, one period after the start pulse on the new scale.
-     - bounded (BMC, depth 26)
+     - unbounded (k-induction, depth 8)
    * - ``after_miss`` (cover)
-     - a miss followed by a qualified pulse is reached, at step 11, so the depth holds the whole case
+     - a miss followed by a qualified pulse is reached, at step 11 of a cover run to 26 cycles
      - reached
+
+The PPS proof closes with ten helper properties. The reference's input flops, measurement, pulse time, lock and miss count equal the qualifier's, the width still to measure plus the cycles measured equals the width, and the count equals the pulse time plus four samples a measured cycle. While locked, the qualifier's distance equals the reference's expected time less the count, taken to 34 bits, the gap lies between -256 samples and one period, and the window flags and the window held for the pulse equal the reference's compares. The 34-bit compare of the qualifier therefore agrees with the 64-bit compare of the reference.
 
 .. list-table:: Frame builder (``tbx_pkt``, 16 tones, frames of 12 beats in record format 0 and 15 in format 1)
    :header-rows: 1
@@ -158,20 +202,20 @@ The bound is tight. Task ``wait_tight`` runs the same proof with a limit of 2T -
      - unbounded (k-induction, depth 4)
    * - ``frame_whole``
      - ``tlast`` is set on the last beat of every frame and on no other, and no beat leaves before the first record of its frame
-     - 0
-     - bounded, 45 cycles
+     - 0 and 1
+     - unbounded (k-induction, depth 8)
    * - ``beat_owed``, ``frames_owed``
      - no beat leaves without a taken frame, and at most two frames are owed
-     - 0
-     - bounded, 45 cycles
+     - 0 and 1
+     - unbounded (k-induction, depth 8)
    * - ``take_after_records``, ``store_room``
      - no take while the records of the last one are due, and no write to a frame store that already holds every beat of the frame
-     - 0
-     - bounded, 45 cycles
+     - 0 and 1
+     - unbounded (k-induction, depth 8)
    * - ``beat_kept``, ``beat_order``, ``beat_last``
      - a beat written to the frame store leaves after exactly the beats written before it, with its data and ``tlast`` unchanged
      - 0 and 1
-     - bounded, 26 cycles
+     - unbounded (k-induction, depth 8)
    * - ``frame_bound``
      - with ``tready`` held high, the last beat of a taken frame is accepted within T + 28 cycles of its take (44 at 16 tones). One cycle less fails (task ``bound_tight``, at step 46), so the bound is tight.
      - 0 and 1
@@ -181,7 +225,9 @@ The bound is tight. Task ``wait_tight`` runs the same proof with a limit of 2T -
      - 0 and 1
      - reached
 
-In the column of formats, "0 and 1" means that the format bit of each frame's header is a free input, so every sequence of formats is covered, and "0" means that the harness ties it to 0 (``FORMAT_PLAIN``). A frame's length is taken from the format bit of its first record: 3 + 9T/16 beats in format 0 and 3 + 3T/4 in format 1. The reach task has ``tready``, ``frame_ready`` and the first record held at their earliest, so that the search only chooses the formats.
+In the column of formats, "0 and 1" means that the format bit of each frame's header is a free input, so every sequence of formats is covered. A frame's length is taken from the format bit of its first record: 3 + 9T/16 beats in format 0 and 3 + 3T/4 in format 1. The reach task has ``tready``, ``frame_ready`` and the first record held at their earliest, so that the search only chooses the formats.
+
+The stream and order tasks close with helper properties, which the harness compiles with ``HELPERS``. A harness counter follows the frame being written from its first record to its trailer, TONES + 5 cycles later. The helpers tie to it the record sender, the packer's fill, the format of the records, the last beat index, the reservation, the beats stored and read, and they state the legal frame store pointers and output queue and the last bit of every beat between the frame store and the stream. The order task adds that the beats in flight are those stored plus those past the store, that the beat count of the frame written equals the counter's, and that the watched beat, wherever it is, holds the byte and last bit noted at its write. With the format free the stream task closes in about 5 s of processor time, where the earlier bounded check to 45 cycles with the format free had taken 680 s and was left out of ``make formal``. For the order and bound tasks the frame store is mapped to flops and every cell is split, so that the data bits that no property reads drop out of the model. Without the split the conversion of a failing bound trace into a witness stops with an error.
 
 .. list-table:: Result hand-off (``tbx_demod`` with ``tbx_result_buf``, 16 tones)
    :header-rows: 1
@@ -191,19 +237,21 @@ In the column of formats, "0 and 1" means that the format bit of each frame's he
      - Proof
    * - ``drain_read_apart``, ``drain_owns_bank``, ``read_owns_bank``
      - the drain writes only the filling bank and the reader reads only the taken bank, never the same one
-     - bounded, 300 cycles
+     - unbounded (k-induction, depth 4)
    * - ``offer_after_drain``
      - ``frame_ready`` is set only for a bank whose drain has completed
-     - bounded, 300 cycles
+     - unbounded (k-induction, depth 4)
    * - ``finish_finds_bank``
      - a window finish always finds a free bank
-     - bounded, 300 cycles
+     - unbounded (k-induction, depth 4)
    * - ``read_kept_0``, ``read_kept_1``
      - a taken bank stays taken until the reader is done, so a drop never hits it
-     - bounded, 300 cycles
+     - unbounded (k-induction, depth 4)
    * - ``records_taken``, ``records_whole``
      - records leave only for a taken frame, T of them with ``first`` and ``last`` in place
-     - bounded, 300 cycles
+     - unbounded (k-induction, depth 4)
+
+The result hand-off closes with helper properties on two harness counters, the cycles since the last finish and the cycles since the last take. The helpers tie to the first the pending bank and its fill state, the flag countdown, the drain announcement and count, the pair markers in the loop's latency and the writes into the bank, and to the second the reader, the banks being read and the record count. They also bound the span of the open window by the cycles since the finish, so a finish comes at least 2 x 64 cycles after the one before, and they state that the other bank no longer waits once the pending window has completed and is read only if it was taken by then. At 16 tones a window completes 104 cycles after its finish and a frame is read in T + 1 cycles, so the bank of the frame before is free well before the next finish.
 
 In simulation the frame bound is checked for a frame whose take finds ``tready`` high, as long as it stays high. The FIFO and frame-store order is checked there for every entry and every beat against a reference copy.
 
@@ -256,7 +304,7 @@ In simulation the frame bound is checked for a frame whose take finds ``tready``
      - unbounded (PDR)
      - 7 s
 
-The times are those of the CI run of release 1.1, where the 17 proofs ran four at a time on an otherwise idle 8-core machine while the other CI targets took the remaining cores. In an earlier full run at a machine load of about 20 to 25 the pass time took 134 s, and at 16 tones it took 148 s. Every PDR task runs without the anytime schedule that SymbiYosys sets for ``abc pdr`` (each engine line toggles it off again), because that schedule shares time between the properties by the clock. On the model of the sequencer's cancel task it made the proof take from 8 s to past the 240 s limit from run to run, and one CI run of the release failed on it. Without it PDR finds an invariant of 18 clauses in under a second. The register file's pass-time proof, which took 12 s to 134 s with the schedule, took 13 s to 15 s in four runs without it, and ``wait_tight`` still fails as it must. The change control is proved inside the register file, which issues its commits and returns to OFF, with the loop and the sequencer free. The sequencer proof is the same harness as its other task, because the sequencer does not depend on the tone count. The loop proof cuts the estimator's outputs (the decided offset, the estimate, the run and the three event flags), so they are free and the proof holds for every decision. The p_t of a tone is read from the state bank itself. The k-induction of the loop needs twelve helper properties, which are proved with the others: the drain, its markers and the request countdown keep their places, the value read for the watched tone equals the stored p_t at every stage up to the write-back, and the loop is not locked out between the take of a decided window and its request.
+The times are those of the CI run of release 1.1, where the 17 proofs ran four at a time on an otherwise idle 8-core machine while the other CI targets took the remaining cores. In an earlier full run at a machine load of about 20 to 25 the pass time took 134 s, and at 16 tones it took 148 s. Every PDR task runs without the anytime schedule that SymbiYosys sets for ``abc pdr`` (each engine line toggles it off again), because that schedule shares time between the properties by the clock. On the model of the sequencer's cancel task it made the proof take from 8 s to past the 240 s limit from run to run, and one CI run of the release failed on it. Without it PDR finds an invariant of 18 clauses in under a second. The register file's pass-time proof, which took 12 s to 134 s with the schedule, took 13 s to 15 s in four runs without it, and ``wait_tight`` still fails as it must. The register file's PDR tasks first merge equivalent registers and rewrite the network (``scorr`` and ``dc2`` before ``pdr``), which took the pass-time proof from 31 s to 14 s of processor time, the wait bound from 21 s to 9 s and the handshake proof from 19 s to 5 s, measured side by side at a load of about 25, and ``wait_tight`` still fails at step 35. The times in the table above are those of release 1.1, before that change. The change control is proved inside the register file, which issues its commits and returns to OFF, with the loop and the sequencer free. The sequencer proof is the same harness as its other task, because the sequencer does not depend on the tone count. The loop proof cuts the estimator's outputs (the decided offset, the estimate, the run and the three event flags), so they are free and the proof holds for every decision. The p_t of a tone is read from the state bank itself. The k-induction of the loop needs twelve helper properties, which are proved with the others: the drain, its markers and the request countdown keep their places, the value read for the watched tone equals the stored p_t at every stage up to the write-back, and the loop is not locked out between the take of a decided window and its request.
 
 The lockout ends within T + 4N + 119 cycles of the request while the engine runs, with no stop, no counter load and no cancel. That is 5,239 cycles at 1,024 tones and N = 1,024. The bound is composed of three steps, and only the first and the last are proved.
 
@@ -285,7 +333,7 @@ Every harness holds reset in the first cycle and releases it for good. The other
    * - ``tbx_pps``
      - the settings fixed from reset as constants, PPS enabled no earlier than three cycles after reset, a miss limit of 0 to 3, counter loads in any cycle to any multiple of 16 below 4,096, the pulse input free
    * - ``tbx_pkt``
-     - records 1 to 18 cycles after each take (the demodulators' 8 and the monitor's 10), T of them without a gap and with the header held, the format bit free or tied to 0 as the frame builder's table gives, the record offset free, ``frame_ready`` and ``tready`` free
+     - records 1 to 18 cycles after each take (the demodulators' 8 and the monitor's 10), T of them without a gap and with the header held, the format bit free, the record offset free, ``frame_ready`` and ``tready`` free
    * - ``tbx_demod``
      - window markers as the sequencer issues them (an abort only with a start, an end only in an open window, a descriptor for every start), windows of at least 64 channel samples, the drained pairs returned ``LAT_TRACK`` (11) cycles later, as the loop returns them, a take only of a waiting frame and only between frames
 
@@ -325,7 +373,7 @@ Tracking additions
 
 The proofs were brought up to the tracking loop as follows.
 
-- The frame builder's harness drives the record offset and the header's format bit and takes each frame's length from its format. The stream task ties the format to 0, and the other tasks leave it free.
+- The frame builder's harness drives the record offset and the header's format bit and takes each frame's length from its format. Every task leaves the format free.
 - The descriptor FIFO proof covers the new ``next`` output, which the demodulators read for the land tag of the window behind the head.
 - The register file's proofs cover the region hand-off, the tracking passes and their cancel, and the tracking page under a rejected write, as its table gives.
 - The result hand-off harness returns the drained pairs to the demodulator through a pass-through of ``LAT_TRACK`` (11) cycles, the latency of the loop as built.
@@ -344,6 +392,8 @@ Deliberate test faults
 ----------------------
 
 Each protocol property was shown to fail on a copy of the RTL with one planted fault. The product RTL was never changed. The copy holds the whole tree with the one line edited, and the proof and the checker were run there with the same commands. A k-induction proof that only fails its induction step does not show a real failure, so for those faults a bounded check of the same harness (``mode bmc``, depth 70) was run as well.
+
+The proofs that now close by k-induction (``tbx_pps prove``, ``tbx_demod``, ``tbx_pkt stream`` and ``tbx_pkt order``) were shown to fail the same way, each on its own faults in the last rows below. Their bounded checks ran at least to the depth of the earlier bounded proof, and for the frame builder and the result hand-off without the helper properties, so that a property of the tables above fails rather than a helper. The three faults of ``tbx_regs protocol`` and ``tbx_regs pass`` were run again after those tasks changed engine and failed at the same steps. The frame bound's own check is ``bound_tight``, which still fails at step 46. The new faults were not run in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -372,17 +422,33 @@ Each protocol property was shown to fail on a copy of the RTL with one planted f
    * - ``tbx_track``: the write-back puts a_t into slot 1 whatever the select bit (``slot[1]`` tied to ``decided_16``)
      - ``tbx_track``: the induction step fails at ``applied_at_landing``. A landing followed by a write-back of the tone needs about 130 cycles, and the bounded check to 70 cycles passes.
      - unit ``track``: ``a_applied_at_landing`` fails
+   * - ``tbx_pps``: a miss is counted while a pulse holds the window (``!claim`` dropped from ``miss``)
+     - ``tbx_pps prove``: the induction step fails at ``events``, and the bounded check to 26 cycles fails it at step 10
+     - not run
+   * - ``tbx_demod``: a window completes on its last drained pair, before its pairs are back from the loop (``complete`` on ``LAST_PAIR`` in place of ``READY_AT``)
+     - ``tbx_demod``: the induction step fails at ``pend_follows`` and ``fill_follows``, and the bounded check to 300 cycles fails ``offer_after_drain`` at step 211
+     - not run
+   * - ``tbx_pkt``: the last beat index of a format 1 frame is one short (``TRACKED_FINAL - 1``)
+     - ``tbx_pkt stream`` fails ``final_follows`` in its base case, and the bounded check to 45 cycles fails ``frame_whole`` at step 25
+     - not run
+   * - ``tbx_pkt``: a format 1 record is packed with the format 0 fill threshold (``TRACKED_EMIT_FILL`` made ``PLAIN_EMIT_FILL``)
+     - ``tbx_pkt stream``: the induction step fails at ``reserved_follows``, and a bounded check with the helpers fails it at step 10. The frame then never completes, which no stream property can show, and ``tbx_pkt bound`` fails ``frame_bound`` at step 47.
+     - not run
+   * - ``tbx_pkt_fifo``: the stream register loads the read data in place of the queue head (``out_data_q <= read_data``)
+     - ``tbx_pkt order``: the induction step fails at ``beat_order`` and ``watched_held``, and the bounded check to 50 cycles fails ``beat_order`` at step 9
+     - not run
+   * - ``tbx_pkt_fifo``: every write to a bank rewrites its top row (``wr_top`` dropped from the top-row write)
+     - ``tbx_pkt order``: the induction step fails at ``watched_held``. The fault needs a second frame, and the bounded check to 50 cycles had reached 26 cycles without a failure when it was stopped after 9 minutes, so no trace of it was seen.
+     - not run
 
 
 Not proved
 ----------
 
-- The stream properties of the frame builder (``frame_whole``, ``beat_owed``, ``frames_owed``, ``take_after_records`` and ``store_room``) are not proved for frames of record format 1. With the format free, the check to 45 cycles (task ``stream_any``) took 680 s, nearly three times the limit, although it passed. With the format tied to 0 it takes about 190 s. Frames of format 1 on the stream are checked in simulation by the checker ``tbx_pkt_sva`` in the unit testbench of ``tbx_pkt`` and in the two tracking cases of ``make formal-sva``.
 - The result hand-off proof takes the loop as a pass-through of ``LAT_TRACK`` cycles. That the loop returns every pair unchanged apart from its offset, retune bit and pulse bit is checked only in simulation, by the loop's own assertion.
 
-- The frame builder's framing, order and completion bound are proved only to the depths given, which cover the first frame or two after reset. The PDR and k-induction attempts did not converge within the time limit.
-- The result hand-off is proved only to 300 cycles, which hold the first window from its start to the end of its read and the finish of the second. A PDR run of the same harness proved every depth in 483 s, beyond the time limit.
-- The PPS proof runs at a width of 2 only. You can run it at another width by adding ``-G WIDTH=<w>`` to the ``read_slang`` line of ``dv/formal/tbx_pps.sby``, and widths 0, 1 and 3 pass to the same depth.
+- The frame builder's completion bound is proved only to 78 cycles, which cover the first frame or two after reset.
+- The PPS proof runs at a width of 2 only. You can run it at another width by adding ``-G WIDTH=<w>`` to the ``read_slang`` line of ``dv/formal/tbx_pps.sby``, and widths 0, 1 and 3 pass as well.
 - The load three cycles after the start pulse's decision, which places a pulse one period after the start pulse on the expected time, is checked only in simulation, by the assertions ``a_load_after_take`` of ``tbx_time`` and ``a_load_after_pulse`` of ``tbx_pps``.
 - The lockout bound of T + 4N + 119 cycles is composed from two proofs and the sequencer's and demodulators' timing rules, and is not proved as one property. The loop proof and the pass time run at 8 tones and the rest of the change control's proof at 16. The loop's logic depends on the tone count only through the pair counter and the bank addresses.
 - The proof that no tracking landing follows a cancel takes the change control's hand-over as assumptions. These are proved in ``tbx_regs protocol``, but the two proofs are not run as one.
