@@ -519,7 +519,7 @@ module tbx_pkt_formal
     end
   end
 
-  // Place the watched beat in the store by compare, which the solver takes far better than a divide
+  // Place the watched beat in the store by compares, because a divide slows the solver far more
   assign store_offset = 32'(ahead) - 32'(pipe);
   assign watched_slot = (rd_index + store_offset >= SLOTS) ? rd_index + store_offset - SLOTS
                                                             : rd_index + store_offset;
