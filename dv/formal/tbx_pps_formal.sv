@@ -33,7 +33,7 @@ module tbx_pps_formal
 
   // Fix the settings from reset, within a small period
   // They are constants rather than assumed values, so that the qualifier's threshold and load
-  // arithmetic folds away and the bounded check stays well inside its time limit.
+  // arithmetic folds away and the proof stays well inside its time limit.
   assign min_width = 16'(WIDTH);
   assign period    = 32'(PERIOD);
   assign tolerance = 16'(TOLERANCE);
