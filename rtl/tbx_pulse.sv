@@ -107,6 +107,7 @@ module tbx_pulse
   logic           [           PAIRS-1:0] state_valid_q;
   logic           [           PAIRS-1:0] param_valid_q;
   logic           [     ACTIVE_BITS-1:0] active_q;
+  logic           [   TONE_INDEX_BITS:0] aborted_q;
 
   // Drain pipeline
   logic           [       PAIR_BITS-1:0] next_pair_q;
@@ -511,6 +512,17 @@ module tbx_pulse
     );
   end
 
+  // Register the aborted count of a clearing window
+  // The count leaves in cycle c_d + 1 because clearing follows the drain input, and the path
+  // from the demodulators through this unit into the register file's counter missed the clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_q <= '0;
+    end else begin
+      aborted_q <= clearing ? (TONE_INDEX_BITS + 1)'(active_q) : '0;
+    end
+  end
+
   // Report to the register file
   always_comb begin
     status = '0;
@@ -518,7 +530,7 @@ module tbx_pulse
     status.region_rdata = region_done ? region_value : '0;
     status.triggers = mark_q[STAGE_EVENT].valid ? triggers : '0;
     status.truncated = mark_q[STAGE_EVENT].valid ? truncations : '0;
-    status.aborted = clearing ? (TONE_INDEX_BITS + 1)'(active_q) : '0;
+    status.aborted = aborted_q;
   end
 
   // Keep the write-back an odd number of cycles after the read, and before t_r

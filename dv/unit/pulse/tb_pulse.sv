@@ -270,7 +270,7 @@ module tb_pulse_env
       fault($sformatf("window %0d pair %0d: event pair never came", event_head.window, event_head.pair));
     end
 
-    // Aborted pulses in cycle c_d of a clearing window only
+    // Aborted pulses in cycle c_d + 1 of a clearing window only
     if ($isunknown(status.aborted)) fault("aborted count unknown");
     else if (aborted_due.exists(now)) begin
       if (int'(status.aborted) != aborted_due[now])
@@ -278,7 +278,7 @@ module tb_pulse_env
       else aborted_checked++;
       aborted_due.delete(now);
     end else if (status.aborted != '0) begin
-      fault($sformatf("aborted count %0d outside c_d of a clearing window", status.aborted));
+      fault($sformatf("aborted count %0d outside c_d + 1 of a clearing window", status.aborted));
     end
 
     // Check that the region answers only an access
@@ -447,7 +447,7 @@ module tb_pulse_env
         drain = junk_drain();
         drain_hdr = junk_hdr();
       end
-      if (rel == 0 && w.first) aborted_due[cycle] = w.aborted;
+      if (rel == 0 && w.first) aborted_due[cycle + 1] = w.aborted;
 
       // Measurements at stage 8, as the loop sends them
       pair = rel - int'(STAGE_MEASURE);
