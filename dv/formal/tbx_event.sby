@@ -1,24 +1,16 @@
 # Event store, 8 tones, E_max 4, with the coincidence marks cut
-# The banks task is unbounded (k-induction, depth 6). The contents task is a bounded model check
-# from reset to 46 cycles.
-
-[tasks]
-banks
-contents
+# Unbounded (k-induction, depth 4), with the model's banks and words tied to the unit's by helper
+# properties
 
 [options]
-banks: mode prove
-banks: depth 6
-contents: mode bmc
-contents: depth 46
+mode prove
+depth 4
 
 [engines]
-banks: smtbmc yices
-contents: abc bmc3
+smtbmc yices
 
 [script]
-banks: read_slang -D SYNTHESIS -D CHECK_BANKS tbx_pkg.sv tbx_ram_sp.sv tbx_event.sv tbx_event_formal.sv --top tbx_event_formal
-contents: read_slang -D SYNTHESIS -D CHECK_CONTENTS tbx_pkg.sv tbx_ram_sp.sv tbx_event.sv tbx_event_formal.sv --top tbx_event_formal
+read_slang -D SYNTHESIS -D HELPERS tbx_pkg.sv tbx_ram_sp.sv tbx_event.sv tbx_event_formal.sv --top tbx_event_formal
 cutpoint w:dut.mark_q
 prep -top tbx_event_formal
 

@@ -87,6 +87,7 @@ module tbx_pkt_kinds_formal
     else assume (rst_n);
   end
 
+  // Keep the output select legal and the event count within E_max
   always_comb assume (output_sel != output_sel_e'(2'd3));
   always_comb assume (32'(event_count) <= EVENT_MAX);
 
@@ -102,8 +103,7 @@ module tbx_pkt_kinds_formal
   wrap_t       window_seq;
   output_sel_e window_sel;
   logic        event_open;
-
-  logic span_ok;
+  logic        span_ok;
 
   assign produce = window_go && span_ok;
 

@@ -15,7 +15,10 @@ module tbx_event_sva
     input logic          event_ready,
     input logic          event_take,
     input event_stream_t stream,
-    input event_status_t status
+    input event_status_t status,
+    input logic [5:0]    writes,
+    input logic [5:0]    reads,
+    input logic [5:0]    bank_states
 );
 
   localparam int unsigned PAIRS = TONES / 2;
@@ -179,6 +182,17 @@ module tbx_event_sva
     end
   end
 
+  // Bank b writes or reads through bits 2b and 2b + 1 and has its state in bits 2b + 1 to 2b
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    a_write_filling :
+    assert property (@(posedge clk) disable iff (!rst_n) writes[2*b+:2] != '0 |-> bank_states[2*b+:2] == 2'd1)
+    else $error("bank %0d written while not filling", b);
+
+    a_read_reading :
+    assert property (@(posedge clk) disable iff (!rst_n) reads[2*b+:2] != '0 |-> bank_states[2*b+:2] == 2'd3)
+    else $error("bank %0d read while not being read", b);
+  end
+
   a_offer_ready :
   assert property (@(posedge clk) disable iff (!rst_n) event_ready == ((waiting != 0) && !reading))
   else $error("event frame offered %0b with %0d frames waiting, reading %0b", $sampled(event_ready),
@@ -244,5 +258,16 @@ bind tbx_event tbx_event_sva #(
     .event_ready(event_ready),
     .event_take (event_take),
     .stream     (stream),
-    .status     (status)
+    .status     (status),
+    .writes     ({
+      g_bank[2].g_half[1].fill_here, g_bank[2].g_half[0].fill_here,
+      g_bank[1].g_half[1].fill_here, g_bank[1].g_half[0].fill_here,
+      g_bank[0].g_half[1].fill_here, g_bank[0].g_half[0].fill_here
+    }),
+    .reads      ({
+      g_bank[2].g_half[1].read_here, g_bank[2].g_half[0].read_here,
+      g_bank[1].g_half[1].read_here, g_bank[1].g_half[0].read_here,
+      g_bank[0].g_half[1].read_here, g_bank[0].g_half[0].read_here
+    }),
+    .bank_states({bank_state_q[2], bank_state_q[1], bank_state_q[0]})
 );

@@ -7,9 +7,11 @@ module tbx_pkt_kinds_sva
 ) (
     input logic          clk,
     input logic          rst_n,
+    input logic          frame_ready,
     input logic          frame_take,
     input frame_hdr_t    frame_hdr,
     input rec_t          rec,
+    input logic          event_ready,
     input logic          event_take,
     input logic [SEQ_BITS-1:0] event_seq,
     input event_stream_t event_in,
@@ -87,6 +89,17 @@ module tbx_pkt_kinds_sva
     end
   end
 
+  a_window_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_take && !event_take && event_ready |-> $signed(event_seq - frame_hdr.seq) >= 0)
+  else $error("window frame %0d taken ahead of event frame %0d", frame_hdr.seq, event_seq);
+
+  a_event_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_take && frame_ready && (frame_hdr.capture.output_sel != OUTPUT_EVENTS)
+          |-> $signed(frame_hdr.seq - event_seq) > 0)
+  else $error("event frame %0d taken ahead of window frame %0d", event_seq, frame_hdr.seq);
+
   a_take_order :
   assert property (@(posedge clk) disable iff (!rst_n) store_take && taken_any |-> in_order(last_taken, take_id))
   else $error("%s frame %0d taken after %s frame %0d", event_take ? "event" : "window", take_id.seq,
@@ -95,6 +108,11 @@ module tbx_pkt_kinds_sva
   a_beat_owed :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> owed.size() != 0)
   else $error("beat on the stream with no frame taken");
+
+  a_owed_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_take |-> owed.size() - int'(accept && axis.tlast) < 3)
+  else $error("a fourth frame taken before the first has left");
 
   a_frame_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,14 +134,16 @@ endmodule
 bind tbx_pkt tbx_pkt_kinds_sva #(
     .TONES(CFG.tones)
 ) u_kinds_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .frame_take(frame_take),
-    .frame_hdr (frame_hdr),
-    .rec       (rec),
-    .event_take(event_take),
-    .event_seq (event_seq),
-    .event_in  (event_in),
-    .axis      (axis),
-    .tready    (tready)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .frame_ready(frame_ready),
+    .frame_take (frame_take),
+    .frame_hdr  (frame_hdr),
+    .rec        (rec),
+    .event_ready(event_ready),
+    .event_take (event_take),
+    .event_seq  (event_seq),
+    .event_in   (event_in),
+    .axis       (axis),
+    .tready     (tready)
 );
