@@ -14,16 +14,19 @@ FORMAL_SVA_regs := $(FORMAL_SVA_DIR)/tbx_regs_sva.sv $(FORMAL_SVA_DIR)/tbx_time_
     $(FORMAL_SVA_DIR)/tbx_pps_sva.sv $(FORMAL_SVA_DIR)/tbx_change_sva.sv \
     $(FORMAL_SVA_DIR)/tbx_time_track_sva.sv $(FORMAL_FOLLOW_change) $(FORMAL_FOLLOW_landing)
 FORMAL_SVA_demod := $(FORMAL_SVA_DIR)/tbx_demod_sva.sv $(FORMAL_SVA_DIR)/tbx_desc_fifo_sva.sv
-FORMAL_SVA_pkt := $(FORMAL_SVA_DIR)/tbx_pkt_sva.sv
+FORMAL_SVA_pkt := $(FORMAL_SVA_DIR)/tbx_pkt_sva.sv $(FORMAL_SVA_DIR)/tbx_pkt_kinds_sva.sv
 FORMAL_SVA_track := $(FORMAL_SVA_DIR)/tbx_track_sva.sv $(FORMAL_FOLLOW_track)
-FORMAL_SVA_UNITS := regs demod pkt track
+FORMAL_SVA_event := $(FORMAL_SVA_DIR)/tbx_event_sva.sv
+FORMAL_SVA_UNITS := regs demod pkt track event
 
-# Top-level cases that load the hand-off, the stream and the sequencer hardest, and four that
-# switch the record format or cancel tracking changes
+# Top-level cases that load the hand-off, the stream and the sequencer hardest, four that
+# switch the record format or cancel tracking changes, and four capture cases that drop event
+# frames, switch the output select, lose events beyond E_max and reset while a frame is read
 FORMAL_SVA_CASES := start_back_to_back start_stop long_stall_drops stall_64 reset_mid_traffic \
     apb_errors landing_swap_n_loopback swap_n_start_one_window restart_offsets \
     pps_missing_pulse pps_reacquire track_mode_cycle track_commit_cancel \
-    track_commit_at_landing track_return_at_request
+    track_commit_at_landing track_return_at_request capture_stall_drops capture_output_switch \
+    capture_emax_lost capture_reset_mid
 
 .PHONY: formal formal-sva
 

@@ -16,6 +16,10 @@ proofs=(
   "tbx_pkt reach"
   "tbx_time cancel"
   "tbx_pkt stream"
+  "tbx_pkt_kinds stream"
+  "tbx_pkt_kinds reach"
+  "tbx_pkt_kinds order"
+  "tbx_event"
   "tbx_regs rejected"
   "tbx_track"
   "tbx_pps prove"
@@ -25,6 +29,7 @@ proofs=(
   "tbx_desc_fifo"
   "tbx_pkt held"
   "tbx_time prove"
+  "tbx_pkt_kinds choice"
 )
 
 mkdir -p "$build"
