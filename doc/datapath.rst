@@ -718,4 +718,4 @@ Capture timing
 
 The per-tone capture region shares the capture memory with the drain. It is busy from cycle c_d - 4 to cycle t_r of every drain. An access to the region completes within 4 cycles of its access phase when the region is not busy, and within 4 cycles of the end of the busy span otherwise, so it never waits more than T/2 + 32 cycles. A read returns the values after every window that capture has taken before the access completes.
 
-The triggers, truncations and lost events of a window are counted by cycle t_r of its drain, and aborted pulses in cycle c_d of the clearing window. A coincident window is counted by cycle t_r of the drain that marks it. Sent and vetoed events are counted as the event frame is read from its bank, by the cycle in which its trailer enters the FIFO.
+The triggers, truncations and lost events of a window are counted by cycle t_r of its drain, and aborted pulses in cycle c_d + 1 of the clearing window. A coincident window is counted by cycle t_r of the drain that marks it. Sent and vetoed events are counted as the event frame is read from its bank, by the cycle in which its trailer enters the FIFO.
