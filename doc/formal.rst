@@ -388,6 +388,113 @@ The following parts of the loop have no proof.
 - The contents of a format 1 record (the offset, the zero byte and the retune bit), which are data like the rest of the frame.
 - The tracking tags of a descriptor. The FIFO proof carries a 2-bit tag in place of the descriptor, which covers the tags only because the FIFO never looks into them.
 
+Photon-pulse capture
+--------------------
+
+Two proofs cover photon-pulse capture: the event store (``tbx_event``) and the choice and order of the two frame kinds in the frame builder (``tbx_pkt`` with its event inputs driven). Their harnesses are ``dv/formal/tbx_event_formal.sv`` and ``dv/formal/tbx_pkt_kinds_formal.sv``. The frame builder's own harness keeps its event inputs tied off and covers window frames only. The checkers ``tbx_event_sva`` and ``tbx_pkt_kinds_sva`` state the same properties for simulation. ``make formal-sva`` runs them in the unit testbenches of ``tbx_event`` and ``tbx_pkt`` and in four capture cases (``capture_stall_drops``, ``capture_output_switch``, ``capture_emax_lost`` and ``capture_reset_mid``). In simulation the event checker keeps every kept event of each window and walks them as the frame leaves, so it also covers the veto, which the proof leaves off.
+
+Event store
+~~~~~~~~~~~
+
+The harness runs the event store at 8 tones with E_max = 4, so a window can hold more events than fit. It follows one window and one kept event of that window, both picked by free inputs. The watched window carries a mark in bit 0 of its header's epoch and in bit 0 of the area of each of its events, and every other window carries the bits clear, so a head or an event on the stream shows the window that it came from. Each event carries the tone of its record, 2k or 2k + 1 in pair k, as the capture unit hands it. The harness keeps its own model of the banks: the frames held, filling or waiting, the frame being read, and the watched frame's place among the frames older than it. A drain that yields an event frame while the three banks hold frames that wait or are read, after any take in that cycle, drops the oldest frame not taken, as "Event store and drops" in the datapath chapter gives.
+
+.. list-table:: Event store (``tbx_event``, 8 tones, E_max 4)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Proof
+   * - ``offer_ready``
+     - ``event_ready`` is set exactly when a frame whose drain has passed t_r waits and no frame is being read
+     - unbounded (k-induction, depth 4)
+   * - ``drop_counted``
+     - ``status.drop`` is set one cycle after a drain start exactly when the bank rule drops a frame
+     - unbounded (k-induction, depth 4)
+   * - ``write_filling``, ``read_reading``
+     - the fill writes only the bank that fills, and the reader reads only the bank being read
+     - unbounded (k-induction, depth 4)
+   * - ``items_in_frame``, ``head_own``
+     - items leave only while a frame is read, and the head of every frame is that of the window the model takes, the oldest frame held, so a dropped frame never leaves
+     - unbounded (k-induction, depth 4)
+   * - ``item_own``
+     - every event of a frame belongs to that frame's own window
+     - unbounded (k-induction, depth 4)
+   * - ``event_once``, ``event_sent``, ``item_count``
+     - the picked event leaves at most once, it has left when its frame's last item leaves, and the frame carries as many events as its window kept
+     - unbounded (k-induction, depth 4)
+   * - ``head_counts``, ``lost_counted``
+     - the head of the watched frame counts its kept and lost events, and ``status.lost`` counts every event beyond the first E_max of its window, two cycles after its pair
+     - unbounded (k-induction, depth 4)
+
+Because the picked window and the picked event are free, every kept event of every window that yields a frame leaves exactly once, in its own window's frame, unless the frame is dropped, and nothing else leaves. The proof needs 34 helper properties, which the harness compiles with ``HELPERS``. They tie the model's frames to the bank states and their order, the drain count to the pair, write and close stages, the counts of the fill to the harness's count of events, and the picked event to its place in the pair register, the write register or its bank. In every bank the words below its count carry the bank's mark, tones below T and rising tones, and the reader's walk, fetch, word, hold and output stages hold the words of their own index. The proof took 17 s to 28 s alone and 43 s in ``make formal`` with two proofs at a time, at a load of 24 to 29.
+
+The harness cuts the coincidence marks and leaves the veto off, so no event is vetoed and the coincident bit is not compared. Only the tone and the mark of an event are compared, because every bit of a stored word takes the same path. Drains start as early as the unit allows, in the cycle after t_r of the drain before, far sooner than the 2N cycles between real drains, so every overlap of a fill with a read is reached. The harness times the event pairs from the unit's own drain count, so the proof does not check that count. Its timing is checked in simulation by the unit's assertion ``a_closed_by_t_r`` and by the unit testbench.
+
+Frame order of the two kinds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness runs the frame builder at 16 tones with E_max = 4 and record format 0. It produces windows in sequence. Each window's frame either waits in place of the window frame that waited before, as a drop in the demodulators replaces it, or is dropped at once. Its output select is free, and a window in BOTH or EVENTS may hand one event frame to a model of the event store before the next window is produced. That model holds three frames, offers the oldest and drops the oldest not taken when all three banks are busy, which is the behaviour that the event store proof shows. After a take, the head comes one or more cycles later and the events, 0 to E_max of them, follow one a cycle at most after a gap. The records of a window frame start 1 to 18 cycles after its take. Sequence numbers are a 4-bit window count in the top bits of the 32-bit number, so the unit's 32-bit differences wrap as the count does, and a new window is produced only while the frame last taken and every frame that waits are fewer than six windows behind it. ``tready`` is free.
+
+.. list-table:: Frame builder with both kinds (``tbx_pkt``, 16 tones, E_max 4, record format 0)
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Proof
+   * - ``window_choice``, ``event_choice``
+     - a window frame is taken ahead of an offered event frame only when the event frame's window is the same or later, and an event frame ahead of a waiting window frame only when the window frame's window is later. A suppressed window frame does not count as waiting.
+     - unbounded (k-induction, depth 3)
+   * - ``take_order``
+     - every frame taken into the frame store goes after the one taken before it: its window is later, or it is the event frame of the window whose window frame was taken before it
+     - bounded, 20 cycles
+   * - ``beat_owed``, ``owed_room``, ``frame_whole``
+     - a beat leaves only for a taken frame, at most three frames are owed, and ``tlast`` is set on the last beat of every frame and on no other, 3 + 9T/16 beats for a window frame and 3 + E for an event frame
+     - bounded, 18 cycles
+   * - ``head_seq``, ``head_kind``
+     - the first beat of each frame carries the sequence number of the oldest frame taken and not finished, and its second beat shows its kind, so frames leave in the order taken and the records of a suppressed window frame never reach the stream
+     - bounded, 18 cycles
+   * - ``window_then_own_event``, ``event_then_later_window``, ``suppressed_during_event``, ``take_after_moved_offer``, ``three_owed`` (cover)
+     - an event frame taken after its own window's frame (step 27), a window frame after an earlier event frame (step 12), a suppressed frame taken while an event frame is read (step 4), a take after the offered event frame was replaced by a drop (step 11), and three frames owed at once (step 22)
+     - reached within 30 cycles
+
+The choice proof needs two helper properties, which keep the waiting frames fewer than six windows behind the newest. The two bounded tasks hold the first choice between two waiting frames, at step 4 or 5, an event frame from its take to its trailer, a suppressed frame taken while an event frame is read, and, in the order task, the choice after an event frame (step 12) and a take after a drop replaced the offered event frame (step 11). They do not hold a whole window frame followed by its own event frame, which needs 27 cycles, or three frames owed at once. Runs of the order and stream tasks to 28 cycles had reached 19 and 18 cycles after about 2 minutes at a load of 26 and were stopped, and the stream task to 20 cycles took 173 s at a load of 29. The order task took 26 s and the stream task 14 s at a load of 16 to 20, the reach task 57 s at a load of 20 and the choice proof 2 s.
+
+Deliberate test bugs of capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following faults are deliberate test bugs. Each was applied to its own copy of the tree, never to the product RTL, and the proof and the checker were run in that copy with the same commands. An induction step that fails shows no real failure, so for those faults a bounded check of the same harness without the helper properties was run as well (``abc bmc3``), and a property of the tables above fails it unless the row says otherwise. On these harnesses the conversion of a failing ``abc bmc3`` trace into a witness stops with an error, so the failing property is read from the engine's output number and the model's witness map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Simulation
+   * - ``tbx_event``: the bank being read is released when the head leaves, not the last item (``out_last_q`` made ``out_head_q`` in the next bank states)
+     - ``tbx_event``: the induction step fails at ``read_bank``, and the bounded check to 40 cycles fails ``read_reading`` at step 32
+     - unit ``event``: ``a_offer_ready`` fails
+   * - ``tbx_event``: a drain that finds no free bank may drop the frame taken in that cycle (``!(take && oldest_wait[b])`` dropped from ``victim_mask``)
+     - ``tbx_event``: the induction step fails at ``held_banks``, ``offer_ready``, ``read_bank`` and ``watched_bank``. The fault needs three frames held and a fourth drain, and a bounded check to 100 cycles of an earlier form of the harness, with only the bank properties and their helpers, failed ``held_banks`` at step 89.
+     - unit ``event``: ``a_offer_ready``, ``a_drop_counted`` and ``a_head_own`` fail
+   * - ``tbx_event``: the high event of a pair is written to the low event's slot (``high_index`` made ``total_q``)
+     - ``tbx_event``: the induction step fails at ``bank_words`` and ``write_order``, and the bounded check to 40 cycles fails ``event_once`` at step 36
+     - unit ``event``: ``a_item_own``, ``a_event_once``, ``a_event_sent`` and ``a_item_count`` fail
+   * - ``tbx_pkt``: a window frame and an event frame of the same window go event first (``order_window_first_q`` cleared on an equal sequence number)
+     - ``tbx_pkt_kinds choice``: the induction step fails at ``event_choice``, and a bounded check to 12 cycles fails it at step 5. ``tbx_pkt_kinds order`` to its 20 cycles passes, because the window frame that goes second is taken only at step 20, and a check to 30 cycles fails ``take_order`` there.
+     - unit ``pkt``: the testbench stops on its own order check at the event frame's take
+   * - ``tbx_pkt``: the records of a suppressed window frame are written (``rec_keep`` made ``rec.valid``)
+     - ``tbx_pkt_kinds stream`` fails ``beat_owed`` at step 9. The engine's trace is not turned into a witness, so SymbiYosys ends with an error, which ``make formal`` counts as a failure.
+     - unit ``pkt``: the testbench stops on its own check of a beat with no frame taken
+
+Not proved in capture
+~~~~~~~~~~~~~~~~~~~~~
+
+- The veto and the coincidence marks. The event store proof cuts the marks and leaves the veto off. A vetoed event is checked in simulation, where ``a_event_sent`` requires every kept event to be sent or counted as vetoed.
+- The event store's drain count and the timing of t_r, which the harness takes from the unit.
+- The order of the frames taken past 20 cycles after reset and the whole frames on the stream past 18 cycles, for either kind. Beyond that, the order rests on the unbounded choice rule and on the rule that a frame of either kind is taken only into an empty frame store, which the unit's assertions ``a_take_finds_nothing_reserved`` and ``a_event_take_when_empty`` check in simulation. Frames of record format 1 beside event frames are checked in simulation only.
+- The capture unit ``tbx_pulse`` and the per-tone capture region have no proof.
+- The checker ``tbx_pkt_sva`` of the frame builder allows at most two frames owed (``a_frames_owed``), but a short event frame can leave the frame store while the last beat of the frame before it still waits for ``tready``, so three can be owed. The unit testbench of ``tbx_pkt`` reaches that case and fails ``a_frames_owed`` in ``make formal-sva``. The kinds checker and its proof allow three.
+
 Deliberate test faults
 ----------------------
 

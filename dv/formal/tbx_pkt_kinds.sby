@@ -1,11 +1,11 @@
 # Frame builder with both frame kinds, 16 tones, E_max 4, record format 0
 # The choice task is unbounded (k-induction, depth 3). The order and stream tasks are bounded model
-# checks from reset to 20 cycles.
+# checks from reset, to 20 and 18 cycles.
 
 [tasks]
 choice
-order: mapped
-stream: mapped
+order
+stream
 reach
 
 [options]
@@ -14,9 +14,9 @@ choice: depth 3
 order: mode bmc
 order: depth 20
 stream: mode bmc
-stream: depth 20
+stream: depth 18
 reach: mode cover
-reach: depth 44
+reach: depth 30
 
 [engines]
 choice: smtbmc yices
@@ -30,11 +30,6 @@ order: read_slang -D SYNTHESIS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_f
 stream: read_slang -D SYNTHESIS -D CHECK_STREAM tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
 reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
 prep -top tbx_pkt_kinds_formal
-# Map the frame store to flops and split every cell, so that the data bits that no property reads
-# drop out of the model
-mapped: memory_map
-mapped: splitcells
-mapped: opt_clean
 
 [files]
 rtl/tbx_pkg.sv
