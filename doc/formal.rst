@@ -426,7 +426,7 @@ The harness runs the event store at 8 tones with E_max = 4, so a window can hold
      - the head of the watched frame counts its kept and lost events, and ``status.lost`` counts every event beyond the first E_max of its window, two cycles after its pair
      - unbounded (k-induction, depth 4)
 
-Because the picked window and the picked event are free, every kept event of every window that yields a frame leaves exactly once, in its own window's frame, unless the frame is dropped, and nothing else leaves. The proof needs 34 helper properties, which the harness compiles with ``HELPERS``. They tie the model's frames to the bank states and their order, the drain count to the pair, write and close stages, the counts of the fill to the harness's count of events, and the picked event to its place in the pair register, the write register or its bank. In every bank the words below its count carry the bank's mark, tones below T and rising tones, and the reader's walk, fetch, word, hold and output stages hold the words of their own index. The proof took 17 s to 28 s alone and 43 s in ``make formal`` with two proofs at a time, at a load of 24 to 29.
+Because the picked window and the picked event are free, every kept event of every window that yields a frame leaves exactly once, in its own window's frame, unless the frame is dropped, and nothing else leaves. The proof needs 34 helper properties, which the harness compiles with ``HELPERS``. They tie the model's frames to the bank states and their order, the drain count to the pair, write and close stages, the counts of the fill to the harness's count of events, and the picked event to its place in the pair register, the write register or its bank. In every bank the words below its count carry the bank's mark, tones below T and rising tones, and the reader's walk, fetch, word, hold and output stages hold the words of their own index. In two runs of the script of ``make formal`` with two proofs at a time (``FORMAL_JOBS=2``) it took 43 s at a load of about 28 and 21 s at a load of about 12, and alone it took 17 s to 28 s at a load of 26 to 29.
 
 The harness cuts the coincidence marks and leaves the veto off, so no event is vetoed and the coincident bit is not compared. Only the tone and the mark of an event are compared, because every bit of a stored word takes the same path. Drains start as early as the unit allows, in the cycle after t_r of the drain before, far sooner than the 2N cycles between real drains, so every overlap of a fill with a read is reached. The harness times the event pairs from the unit's own drain count, so the proof does not check that count. Its timing is checked in simulation by the unit's assertion ``a_closed_by_t_r`` and by the unit testbench.
 
@@ -457,7 +457,7 @@ The harness runs the frame builder at 16 tones with E_max = 4 and record format 
      - an event frame taken after its own window's frame (step 27), a window frame after an earlier event frame (step 12), a suppressed frame taken while an event frame is read (step 4), a take after the offered event frame was replaced by a drop (step 11), and three frames owed at once (step 22)
      - reached within 30 cycles
 
-The choice proof needs two helper properties, which keep the waiting frames fewer than six windows behind the newest. The two bounded tasks hold the first choice between two waiting frames, at step 4 or 5, an event frame from its take to its trailer, a suppressed frame taken while an event frame is read, and, in the order task, the choice after an event frame (step 12) and a take after a drop replaced the offered event frame (step 11). They do not hold a whole window frame followed by its own event frame, which needs 27 cycles, or three frames owed at once. Runs of the order and stream tasks to 28 cycles had reached 19 and 18 cycles after about 2 minutes at a load of 26 and were stopped, and the stream task to 20 cycles took 173 s at a load of 29. The order task took 26 s and the stream task 14 s at a load of 16 to 20, the reach task 57 s at a load of 20 and the choice proof 2 s.
+The choice proof needs two helper properties, which keep the waiting frames fewer than six windows behind the newest. The two bounded tasks hold the first choice between two waiting frames, at step 4 or 5, an event frame from its take to its trailer, a suppressed frame taken while an event frame is read, and, in the order task, the choice after an event frame (step 12) and a take after a drop replaced the offered event frame (step 11). They do not hold a whole window frame followed by its own event frame, which needs 27 cycles, or three frames owed at once. Runs of the order and stream tasks to 28 cycles had reached 19 and 18 cycles after about 2 minutes at a load of 26 and were stopped, and the stream task to 20 cycles took 173 s at a load of 29. In a run of the script of ``make formal`` with two proofs at a time, at a load of 14 falling to 9, the order task took 25 s, the stream task 13 s, the reach task 36 s and the choice proof 1 s, and all 22 proofs of ``make formal`` passed in 103 s.
 
 Deliberate test bugs of capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
