@@ -69,7 +69,7 @@ class Vectors:
                                     "truncated", "cut_short", "holdoffs", "no_holdoff", "flagged", "retuned",
                                     "peak_clipped", "continued", "aborted", "clearings", "negative", "positive",
                                     "gain_0", "gain_12", "reads", "writes", "pre_accesses", "waited", "resets",
-                                    "pulse_records"), 0)
+                                    "pulse_records", "aborted_most"), 0)
 
     def emit(self, text):
         self.lines.append(text)
@@ -161,6 +161,7 @@ class Vectors:
         stats["capture_off"] += int(not on)
         stats["clearings"] += int(first)
         stats["aborted"] += result.aborted
+        stats["aborted_most"] = max(stats["aborted_most"], result.aborted)
         stats["triggers"] += result.triggers
         stats["truncated"] += result.truncated
         stats["events"] += len(result.events)
@@ -298,12 +299,19 @@ class UnitBench(Vectors):
         settings = self.random_settings(number)
         sign = -1 if settings.negative else 1
         phases = [state.phase for state in self.capture.tone]
-        self.signals.start_pulses(phases, self.thresholds, sign, rate=0.15, step_rate=0.02 if tones <= 64 else 0.1)
+
+        # Start a pulse on nearly every idle tone of the large build just before the forced clearing, so
+        # that one clearing aborts more than half the tones and the aborted count needs its top bit
+        shower = tones > 64 and number == self.windows // 2 - 1 and not plain
+        self.signals.start_pulses(phases, self.thresholds, sign, rate=0.95 if shower else 0.15,
+                                  step_rate=0.02 if tones <= 64 else 0.1)
         meas = self.signals.values()
 
         on = plain or (rng.random() > 0.08 or number < 3) and not (tones > 64 and number == 6)
         first = number == 0 or (not plain and rng.random() < 0.03)
         forced = number >= self.windows // 2 and not self.stats["aborted"] and not plain
+        if tones > 64 and number == self.windows // 2 and not plain:
+            forced = True
         if forced and sum(state.phase == ACTIVE for state in self.capture.tone):
             first = True
         flags = int(rng.integers(1, 8)) if rng.random() < 0.06 else 0
@@ -383,6 +391,9 @@ class UnitBench(Vectors):
         missing = [name for name in needed if self.stats[name] == 0]
         if missing:
             raise SystemExit(f"gen_vectors: {self.tones} tones: no {', '.join(missing)} in the stimulus")
+        if self.tones > 64 and self.stats["aborted_most"] * 2 <= self.tones:
+            raise SystemExit(f"gen_vectors: {self.tones} tones: the largest clearing aborts only "
+                             f"{self.stats['aborted_most']} pulses, not more than half the tones")
 
 
 # Pulse-detection figure
