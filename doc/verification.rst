@@ -1287,6 +1287,16 @@ Two rows were added by hand beside the draw, one on each term of the loop's puls
 
 The front end's clip test then moved from ``tbx_adcfe`` into the package beside the sample clamp. ``scripts/follow_mutants.py`` moved the four rows below it (M04, M19, M50, M89), and it dropped five refused lines whose recorded line no longer held their text (those of M61, M77, M97, M104 and M117, whose lines had moved or changed before). The last command drew M306 on the clip test, with the front end's unit testbench as its test. The change removes lines from ``tbx_adcfe`` and adds none, so that file has no changed line to draw.
 
+The channel sums then took the package clamp and clip test too, which made ``tbx_csum`` a changed file with one drawable line, and a timing fix registered the capture unit's aborted count. Both were followed, and three more rows were drawn, the last two on the lines of the fix alone (``--since d06bbb9^``), whose drawable lines are both control lines by the keyword rule:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 1 synth=unit-synth:rtl/tbx_csum.sv
+   python3 scripts/draw_mutants.py --since d06bbb9^ --seed tabuaeran --kind control --count 1 pulse=unit-pulse:rtl/tbx_pulse.sv
+   python3 scripts/draw_mutants.py --since d06bbb9^ --seed tabuaeran --kind control --count 1 pulse=unit-pulse:rtl/tbx_pulse.sv
+
+They added M307 to M309. No row left the table in either follow.
+
 .. list-table:: Rows of the files changed since release 1.1
    :header-rows: 1
 
@@ -1310,6 +1320,10 @@ The front end's clip test then moved from ``tbx_adcfe`` into the package beside 
      - 3
      - 1
      - 7
+   * - ``tbx_csum``
+     - 0
+     - 1
+     - 4
    * - ``tbx_demod``
      - 0
      - 3
@@ -1331,9 +1345,9 @@ The front end's clip test then moved from ``tbx_adcfe`` into the package beside 
      - 6
      - 11
    * - ``tbx_pulse``
+     - 5
      - 3
-     - 3
-     - 6
+     - 8
    * - ``tbx_pulse_tone``
      - 3
      - 3
@@ -1371,12 +1385,13 @@ The front end's clip test then moved from ``tbx_adcfe`` into the package beside 
      - 3
      - 11
 
-``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. The two hand rows count among the control rows of ``tbx_track_tone``. The table now holds 253 faults.
+``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. The two hand rows count among the control rows of ``tbx_track_tone``. The table now holds 256 faults.
 
-Eleven files stay short of three rows of a kind on their changed lines, because they have fewer drawable changed lines of that kind or because faults on those lines did not compile. The counts below are the changed lines that either operator list reaches, by the drawer's keyword rule:
+Twelve files stay short of three rows of a kind on their changed lines, because they have fewer drawable changed lines of that kind or because faults on those lines did not compile. The counts below are the changed lines that either operator list reaches, by the drawer's keyword rule:
 
 * ``tbx_adcfe`` has no changed line left, as its only change since release 1.1 removes the clip test.
 * ``tbx_change``, ``tbx_demod``, ``tbx_pkg`` and ``tbx_time`` have no drawable control line (8, 5, 19 and 3 drawable datapath lines).
+* ``tbx_csum`` has 1 drawable changed line, a datapath line, and no control line.
 * ``tbx_counters`` has 3 drawable datapath lines, and the faults on two of them (M286, M287) did not compile.
 * ``tbx_qmon`` has 2 drawable control lines and 1 datapath line, and ``tbx_result_buf`` 2 datapath lines and no control line.
 * ``tbx_regs`` has 3 drawable control lines. The faults on the two that the first list reaches (M263, M264) did not compile, so its one control row (M290) comes from the second list.
@@ -1390,15 +1405,22 @@ Of the 73 capture rows, 65 are caught by their unit testbench. M229 is caught on
 
 The capture rows were run with ``scripts/run_mutants.py --only``, three at a time, in 239 s of wall time and 692 s of CPU, about 9.5 s a row with the shared vectors of seven unit testbenches. ``make mutants`` grows by about that much, and the counts of the older rows below are those of their last full run, less the fourteen rows whose lines the capture changes removed.
 
+Of the 15 rows drawn or added since (M293 to M309 less the two refused), 13 were caught by their tests at once. M302 is among them, but it is caught only by the loop's own assertion that no pulse record is used. On a copy of the tree with that assertion removed, ``case-capture_track_rest`` passed with M302, because the pulse records within the outlier limit move the estimate too little for a move, while ``unit-track`` caught it in its comparison of the tracking passes. M303 was caught on that copy by both, the case through the moved tone's DAC words. The case alone therefore does not see a gate that lets pulse records within the outlier limit into the estimate. Two rows survived, and each got a proof or a test:
+
+* M304 widens the coincidence history from 256 to 512 windows. No event's trigger window lies more than 254 windows back, because a pulse ends within the maximum length of 255 records and a new epoch clears every pulse, so no test can catch it. SymbiYosys proves it equal to the design by 1-induction on a miter of the event store at 64 tones (``dv/mutants/equivalence/M304.sby``), which reads the mutated package under a name of its own and relates every final slot of one history to the slot of the same window in the other. The miter assumes that completed windows are numbered one after another, that each drain sends its pairs from first to last and closes before the next drain starts, and that no event's trigger window lies more than 255 windows back. No tool checks these facts of the drain schedule and the capture unit. The proof took 50 s, and the same miter fails its induction step on a copy whose lookup takes ages 2 and 3 as not recent, and on the mutant with the age bound raised to 300.
+* M309 narrows the registered aborted count by two bits, which loses only counts of 512 or more. The pulse unit vectors at 1,024 tones now start a pulse on nearly every idle tone in the window before the forced clearing, which then aborts 574 pulses, and the generator refuses stimulus whose largest clearing aborts no more than half the tones. ``unit-pulse`` catches M309 with these vectors, and the 64-tone vectors are unchanged.
+
+``scripts/run_mutants.py``, which ``make mutants`` runs, was then run on the whole table of 254 rows at commit ``7da9608``, three at a time on a machine shared with other jobs at a load of about 25, in 1,688 s of wall time and 4,837 s of row time. Every row but M304 was caught, proved or waived, and M304 is proved since. The rows of ``unit-pulse``, M308 and M309 among them, were run again after the timing fix with the new vectors (``scripts/run_mutants.py --only``), and all 14 were caught in 21 s. The 13 new rows of the whole run took 428 s of its row time, about 9% of the whole, and M308 and M309 take 3 s each, so the CI run of ``make mutants`` grows by about a tenth, roughly 100 s at its last 1,092 s.
+
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
 
    * - Outcome
      - Faults
    * - caught by its test
-     - 209
+     - 223
    * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
-     - 30 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M115, M119, M175, M176, M163, M164, M156, M201, M227, M228, M231, M234, M236, M237, M239, M272)
+     - 31 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M115, M119, M175, M176, M163, M164, M156, M201, M227, M228, M231, M234, M236, M237, M239, M272, M304)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
      - 2 (M10, M22)
    * - survived
