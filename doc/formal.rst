@@ -10,7 +10,7 @@ Running the proofs
 
 ``make formal`` runs the proofs with SymbiYosys. When the calling make has a job server in the form of a named pipe (``make -jN`` with GNU make 4.4 or later), every proof beside the first takes a slot from it before it starts and gives the slot back when it ends. Without one, at most half as many proofs run at a time as the machine has cores. ``FORMAL_JOBS`` sets a fixed upper limit in both cases. Each proof has its work folder in ``build/formal/<unit>_<task>`` and its log in ``build/formal/<unit>_<task>.log``. The target prints a line as each proof starts and ends and closes with ``formal: N passed, M failed``. It fails when a proof fails, ends undecided or runs past its limit of 240 s, which you can change with ``FORMAL_LIMIT``. A failed proof leaves its trace in ``engine_0/trace.vcd`` of the work folder, and a failed induction step leaves ``trace_induct.vcd``.
 
-``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod``, ``tbx_pkt`` and ``tbx_track`` with the checkers of the units that they contain, and fifteen top-level cases at 64 tones with every checker bound. Four of the cases (``track_mode_cycle``, ``track_commit_cancel``, ``track_commit_at_landing`` and ``track_return_at_request``) run the tracking loop, so the frame builder's checker sees frames of both record formats and a change of format between frames, and the protocol checkers see tracking changes land and be cancelled by a commit or a return to OFF. A failed assertion fails the run, as in ``make test``.
+``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod``, ``tbx_pkt``, ``tbx_track`` and ``tbx_event`` with the checkers of the units that they contain, and nineteen top-level cases at 64 tones with every checker bound. Four of the cases (``track_mode_cycle``, ``track_commit_cancel``, ``track_commit_at_landing`` and ``track_return_at_request``) run the tracking loop, so the frame builder's checker sees frames of both record formats and a change of format between frames, and the protocol checkers see tracking changes land and be cancelled by a commit or a return to OFF. A failed assertion fails the run, as in ``make test``.
 
 Three tasks are left out of ``make formal``. You run each with ``sby -f dv/formal/<unit>.sby <task>``.
 
@@ -391,7 +391,7 @@ The following parts of the loop have no proof.
 Photon-pulse capture
 --------------------
 
-Two proofs cover photon-pulse capture: the event store (``tbx_event``) and the choice and order of the two frame kinds in the frame builder (``tbx_pkt`` with its event inputs driven). Their harnesses are ``dv/formal/tbx_event_formal.sv`` and ``dv/formal/tbx_pkt_kinds_formal.sv``. The frame builder's own harness keeps its event inputs tied off and covers window frames only. The checkers ``tbx_event_sva`` and ``tbx_pkt_kinds_sva`` state the same properties for simulation. ``make formal-sva`` runs them in the unit testbenches of ``tbx_event`` and ``tbx_pkt`` and in four capture cases (``capture_stall_drops``, ``capture_output_switch``, ``capture_emax_lost`` and ``capture_reset_mid``). In simulation the event checker keeps every kept event of each window and walks them as the frame leaves, so it also covers the veto, which the proof leaves off.
+Two proofs cover photon-pulse capture: the event store (``tbx_event``) and the choice and order of the two frame kinds in the frame builder (``tbx_pkt`` with its event inputs driven). Their harnesses are ``dv/formal/tbx_event_formal.sv`` and ``dv/formal/tbx_pkt_kinds_formal.sv``. The frame builder's own harness keeps its event inputs tied off and covers window frames only. The checkers ``tbx_event_sva`` and ``tbx_pkt_kinds_sva`` state the same properties for simulation. ``make formal-sva`` runs them in the unit testbenches of ``tbx_event`` and ``tbx_pkt`` and in four capture cases (``capture_stall_drops``, ``capture_output_switch``, ``capture_emax_lost`` and ``capture_reset_mid``). In simulation the event checker keeps every kept event of each window and walks them as the frame leaves, so it also covers the veto, which the proof leaves off. In simulation the frame builder's checker ``tbx_pkt_sva`` allows three frames owed (``a_frames_owed``) rather than the two of the window-frame proof, because a short event frame can leave the frame store while the last beats of the frame before it still wait for ``tready``.
 
 Event store
 ~~~~~~~~~~~
@@ -493,7 +493,6 @@ Not proved in capture
 - The event store's drain count and the timing of t_r, which the harness takes from the unit.
 - The order of the frames taken past 20 cycles after reset and the whole frames on the stream past 18 cycles, for either kind. Beyond that, the order rests on the unbounded choice rule and on the rule that a frame of either kind is taken only into an empty frame store, which the unit's assertions ``a_take_finds_nothing_reserved`` and ``a_event_take_when_empty`` check in simulation. Frames of record format 1 beside event frames are checked in simulation only.
 - The capture unit ``tbx_pulse`` and the per-tone capture region have no proof.
-- The checker ``tbx_pkt_sva`` of the frame builder allows at most two frames owed (``a_frames_owed``), but a short event frame can leave the frame store while the last beat of the frame before it still waits for ``tready``, so three can be owed. The unit testbench of ``tbx_pkt`` reaches that case and fails ``a_frames_owed`` in ``make formal-sva``. The kinds checker and its proof allow three.
 
 Deliberate test faults
 ----------------------

@@ -35,7 +35,7 @@ module tbx_pkt_sva
   logic                 last_accept;
   logic [BEAT_BITS-1:0] out_beat;
   logic [BEAT_BITS-1:0] in_beat;
-  logic [1:0]           frames_open;
+  logic [2:0]           frames_open;
   logic                 window_started;
   logic                 frame_started;
   logic                 reserving_take;
@@ -53,7 +53,7 @@ module tbx_pkt_sva
   logic [SCORE_BITS-1:0] score_write;
   logic [SCORE_BITS-1:0] score_read;
   logic                 armed;
-  logic [1:0]           behind;
+  logic [2:0]           behind;
   logic [AGE_BITS-1:0]  age;
 
   assign accept      = axis.tvalid && tready;
@@ -105,7 +105,7 @@ module tbx_pkt_sva
       if (accept) begin
         out_beat <= axis.tlast ? '0 : out_beat + 1'b1;
       end
-      frames_open <= frames_open + 2'(reserving_take) - 2'(last_accept);
+      frames_open <= frames_open + 3'(reserving_take) - 3'(last_accept);
       if (frame_take) begin
         awaiting <= 1'b1;
       end else if (rec.valid && rec.last) begin
@@ -144,7 +144,7 @@ module tbx_pkt_sva
       armed <= 1'b0;
     end else if (!armed && window_take && tready) begin
       armed  <= 1'b1;
-      behind <= frames_open - 2'(last_accept);
+      behind <= frames_open - 3'(last_accept);
       age    <= '0;
     end else if (armed) begin
       if (age != '1) begin
@@ -169,9 +169,11 @@ module tbx_pkt_sva
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> frames_open != '0)
   else $error("beat without a taken frame");
 
+  // Allow three frames owed, because a short event frame can leave the store while the last beats
+  // of the frame before it still wait for tready
   a_frames_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) frames_open <= 2'd2)
-  else $error("more than two frames owed");
+  assert property (@(posedge clk) disable iff (!rst_n) frames_open <= 3'd3)
+  else $error("more than three frames owed");
 
   a_take_after_records :
   assert property (@(posedge clk) disable iff (!rst_n) frame_take |-> !awaiting)
