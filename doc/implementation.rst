@@ -27,7 +27,7 @@ Running the flow
      - Proves the synthesized 64-tone netlist (``equivalence-synth``) and the routed one (``equivalence-routed``) equal to the RTL.
      - ``build/equivalence``
    * - ``make gate-sim``
-     - Runs the top-level cases of ``GATE_CASES`` on the synthesized 64-tone netlist with the kit's cell models and no timing, from unknown register values. The default list is ``loopback_basic``, with the loop off, and ``track_mode_cycle``, which runs the loop closed through two resonator plants from OFF through RUN and HOLD back to OFF. ``make gate-sim-routed`` runs the same cases on the routed units joined under the synthesized top.
+     - Runs the top-level cases of ``GATE_CASES`` on the synthesized 64-tone netlist with the kit's cell models and no timing, from unknown register values. The default list is ``loopback_basic``, with the loop off, ``track_mode_cycle``, which runs the loop closed through two resonator plants from OFF through RUN and HOLD back to OFF, and ``capture_events_single``, which sends photon pulses from six resonator plants as events in EVENTS mode. ``make gate-sim-routed`` runs the same cases on the routed units joined under the synthesized top.
      - ``build/synth/gate``
 
 The routed netlist of the whole block is the top module of the synthesized netlist with the ``6_final.v`` of every unit, written to ``build/pnr/tbx_top_routed.v``. ``FLOW_THREADS`` (4 by default) sets the threads of every step. You need the flow in ``$FLOW_HOME``.
@@ -36,7 +36,7 @@ You can run the whole flow unattended with ``make synth-small pnr pnr-summary pn
 
 * ``make synth`` fails when the timing report of a build has a negative worst slack or none.
 * ``make pnr`` fails when the layout of a unit ends with an error or stops before its final netlist, parasitics and reports are written, and then runs ``make pnr-summary``.
-* ``make pnr-summary`` and ``make pnr-joined`` fail when a report or one of its sections is missing, when a line that they look for cannot be read, and when a target is missed (an unrouted net, a router DRC violation or negative slack). ``make pnr-summary`` also fails when the list of units ``PNR_UNITS`` differs from the modules that ``tbx_top`` instantiates in the 64-tone netlist.
+* ``make pnr-summary`` and ``make pnr-joined`` fail when a report or one of its sections is missing, when a line that they look for cannot be read, and when a target is missed (an unrouted net, a router DRC violation or negative slack). ``make pnr-summary`` also fails when the list of units ``PNR_UNITS`` differs from the modules that ``tbx_top`` instantiates in the 64-tone netlist. It lists the library cells of ``tbx_top`` itself, which no unit holds and only the joined timing times.
 * ``make equivalence`` fails on any verdict but equivalent, including a check that runs out of time.
 * ``make gate-sim`` runs every case of ``GATE_CASES`` and fails if any case ends without its pass line or with a cycle in which a control output is unknown.
 
@@ -619,6 +619,306 @@ The joined timing, the routed check and the routed gate-level runs read one rout
 
 The worst setup path of the routed ``tbx_track`` runs from the port ``ctl`` to the port ``status`` and is set by the two 600 ps port budgets. The worst hold path at BC, 4.1 ps, lies between two registers of the outlier screen.
 
+Capture design
+~~~~~~~~~~~~~~
+
+Photon-pulse capture changed ``tbx_demod``, ``tbx_time``, ``tbx_track``, ``tbx_qmon``, ``tbx_pkt``, ``tbx_regs`` and ``tbx_top`` and added ``tbx_pulse`` and ``tbx_event``, which synthesis keeps whole and the layout takes as units of their own, so 14 units are laid out. At 64 tones every array of the two new units is 4,096 bits or smaller and is held in registers, so neither unit has a macro. The layout settings are those of release 1.1. Synthesis ran on a copy of the tree whose RTL is that of commit ``d06bbb9``, and the layout summary, the joined timing, the equivalence checks and the gate-level runs on a copy of commit ``04e0858``, which holds the same RTL and the flow changes of this section: the two new units among the kept units of synthesis and in ``PNR_UNITS``, the capture case in ``GATE_CASES``, and the top module's own gate in the layout summary and the joined timing.
+
+Synthesis, measured by ``make synth-small`` and ``make synth-product`` on ``d06bbb9``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um²)
+     - Setup slack, report
+     - Setup slack, layout estimate
+   * - 64 tones
+     - 489,912
+     - 129,480
+     - 79,734.9
+     - −12.0 ps (missed)
+     - +52 ps
+   * - 1,024 tones
+     - 1,798,918
+     - 441,554
+     - 366,999.5
+     - +85.7 ps
+     - +42 ps
+
+The 1,024-tone build meets the clock. Its worst path runs inside the quality monitor, from ``u_qmon.g_part[0].var_q[6][2]`` to ``update_low_7[25]``, as on release 1.0. The 64-tone build misses it by 12.0 ps on the read select of the register file, from ``u_regs/address[4]`` to ``prdata[24]``, an output with a 600 ps output delay. That is the only endpoint with negative slack, and the next are the byte products of ``tbx_track_tone`` (+8.3 ps, ``u_track/g_lane[0].u_tone.zs_im_3[7]`` to ``low_low_4[0][15]``) and ``prdata[23]`` (+11.5 ps).
+
+On commit ``6da56b7``, one register earlier, ``make synth-small`` met the clock by 8.3 ps, on the ``tbx_track_tone`` path above, and the read paths of ``u_regs`` had more than 74 ps. Registering the aborted count in ``tbx_pulse`` (below) changed the netlists of ``tbx_pulse``, ``tbx_demod`` and ``tbx_regs`` only, and synthesis then mapped the read select of ``tbx_regs`` with slower gates on nets of up to 47 loads. A second form of the same register (as wide as the active count) gave the same −12.0 ps. The register file's read path thus moves by about 90 ps with changes outside it, and its margin in the timing report cannot be relied on. The layout repairs it: in the joined timing below the worst path to ``prdata`` has 172.7 ps at WC and 892.1 ps at BC. Note that ``make synth-small`` therefore fails on this tree, and the unattended flow of Running the flow stops there. The steps below were run one by one on the netlist that it wrote.
+
+Layout of the 64-tone units, measured by ``make pnr-<unit>`` for every unit and ``make pnr-summary``. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Nets routed
+     - Router DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``tbx_reset_sync``
+     - 128
+     - 0
+     - 11 of 11
+     - 0
+     - 1,425.4
+     - 83.8
+     - 1,504.9
+     - 11.4
+   * - ``tbx_qmon``
+     - 42,280
+     - 10
+     - 42,791 of 42,791
+     - 0
+     - 405.2
+     - 63.4
+     - 1,125.9
+     - 3.2
+   * - ``tbx_time``
+     - 7,894
+     - 0
+     - 7,827 of 7,827
+     - 0
+     - 426.0
+     - 60.1
+     - 888.7
+     - 6.6
+   * - ``tbx_csum``
+     - 18,037
+     - 0
+     - 18,948 of 18,948
+     - 0
+     - 753.8
+     - 69.3
+     - 1,194.2
+     - 4.4
+   * - ``tbx_adcfe``
+     - 19,904
+     - 0
+     - 21,315 of 21,315
+     - 0
+     - 409.5
+     - 62.5
+     - 1,311.3
+     - 6.4
+   * - ``tbx_regs``
+     - 46,272
+     - 0
+     - 45,464 of 45,464
+     - 0
+     - 72.1
+     - 66.6
+     - 539.2
+     - 3.3
+   * - ``tbx_pkt``
+     - 44,947
+     - 0
+     - 44,150 of 44,150
+     - 0
+     - 472.7
+     - 70.9
+     - 736.7
+     - 6.7
+   * - ``tbx_tone``
+     - 71,921
+     - 2
+     - 71,929 of 71,929
+     - 0
+     - 825.3
+     - 67.4
+     - 1,236.9
+     - 5.9
+   * - ``tbx_demod``
+     - 106,027
+     - 8
+     - 108,601 of 108,601
+     - 0
+     - 116.6
+     - 65.5
+     - 635.1
+     - 3.6
+   * - ``tbx_track``
+     - 56,446
+     - 0
+     - 55,719 of 55,719
+     - 0
+     - 548.9
+     - 66.2
+     - 778.8
+     - 2.8
+   * - ``tbx_pulse``
+     - 60,761
+     - 0
+     - 59,109 of 59,109
+     - 0
+     - 74.5
+     - 68.8
+     - 865.1
+     - 5.5
+   * - ``tbx_event``
+     - 49,026
+     - 0
+     - 47,792 of 47,792
+     - 0
+     - 606.4
+     - 70.1
+     - 1,138.9
+     - 2.9
+   * - ``tbx_anly``
+     - 117,231
+     - 0
+     - 134,050 of 134,050
+     - 0
+     - 9.4
+     - 61.6
+     - 838.7
+     - 2.6
+   * - ``tbx_synth``
+     - 146,030
+     - 0
+     - 159,864 of 159,864
+     - 0
+     - 344.1
+     - 90.4
+     - 656.1
+     - 17.0
+
+Every unit is fully routed with no router DRC violation and meets setup and hold at both corners. The netlists are deterministic: a second synthesis of the same RTL with another thread count gave byte-identical unit modules, and the 64-tone netlist of ``6da56b7`` is byte-identical to that of ``1c99d3c``. Nine units keep their layouts from the netlist of ``1c99d3c``. ``tbx_csum`` and ``tbx_adcfe`` were laid out again from the netlist of ``6da56b7``, with the same reports as before, and ``tbx_demod``, ``tbx_pulse`` and ``tbx_regs`` from that of ``d06bbb9``, whose other unit modules are byte-identical to those laid out. The thinnest setup slacks (``tbx_anly`` 9.4 ps from ``in``, ``tbx_regs`` 72.1 ps from ``capture_status`` to ``apb_rsp`` and ``tbx_pulse`` 74.5 ps from ``pulse_in``) start at a port and are set by the 600 ps port budgets. The thinnest hold slack is 2.6 ps at BC in ``tbx_anly``, and ``tbx_track`` and ``tbx_event`` keep 2.8 ps and 2.9 ps.
+
+The 64-tone top module now holds one gate of its own, the AND of the drain's valid and first bits into ``tbx_event``. No unit contains it, so ``make pnr-summary`` lists it and ``make pnr-joined`` times it, like the nets between units, without wires.
+
+Joined timing, measured by ``make pnr-joined`` on ``04e0858``, on the layouts above. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - Across a unit border
+     - 15.8
+     - 84.0
+     - 892.1
+     - 25.3
+   * - Between two units' registers
+     - 15.8
+     - 267.0
+     - 1,166.5
+     - 88.4
+   * - All paths
+     - 15.8
+     - 61.6
+     - 892.1
+     - 2.0
+
+Every path meets setup and hold at both corners. The worst setup path at WC leaves ``u_demod`` from ``bank_state[1][0]``, passes the frame builder's handshake logic in ``u_pkt`` and returns to ``u_demod/u_result_buf.read_tone[1]``. It crosses two unit borders, and hold buffers that ``tbx_demod`` adds on it for the 50 ps minimum port delay take 797.8 ps of it. At BC the worst setup path runs from ``u_pulse/region_state_q[0]`` to ``prdata[10]``. The worst hold path of all lies inside ``u_anly`` (2.0 ps at BC), and the worst hold path across a border runs from ``adc_data[44]`` into ``u_adcfe/adc_q[44]``. 1,458 drivers have no parasitics and 531 have them in part, which are the nets between units.
+
+The first joined run, on the RTL of ``6da56b7``, missed setup at WC by 299.9 ps on ten bits of the ``CAPTURE_ABORTED`` counter (total −2,158.4 ps). The path ran from ``u_demod/soon_left[0]`` through the drain's valid bit into ``tbx_pulse``, through its clearing test and the aborted count, which were combinational, and on into the counter's adder in ``u_regs``. Synthesis met the clock on it, because it times the block with ideal clocks and without the hold buffers of the layout, which padded the path with 333 ps at the drain input of ``tbx_pulse``, 339 ps on its clearing net and 317 ps before the counter. ``tbx_pulse`` now registers the aborted count, so ``CAPTURE_ABORTED`` counts a clearing window's aborted pulses in cycle c_d + 1, and the counter's worst path, now from ``u_pulse/aborted_q[0]``, has 604.5 ps at WC. No endpoint outside that counter had less than 115 ps in the first run. The paths to ``prdata`` and to the counter were timed with ``report_checks`` on the design that ``syn/joined_timing.tcl`` reads, as excerpted in ``tools/logs/pnr.txt``.
+
+Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-routed`` on ``04e0858``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+     - Wall time
+   * - Synthesized, 64 tones
+     - Equivalent (exit 0), 20 macros compared at their pins
+     - 7.4 min
+   * - Routed, 64 tones
+     - Equivalent (exit 0), 20 macros compared at their pins
+     - 8.3 min
+
+Gate-level runs, measured by ``make gate-sim`` and ``make gate-sim-routed`` on ``04e0858``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Case
+     - Result
+     - DAC words that differ from the model
+     - Cycles with an unknown control output
+   * - Synthesized, 64 tones
+     - ``loopback_basic``
+     - Pass, 11 frames matched the model
+     - 0 of 26,000
+     - 0 of 26,015
+   * - Synthesized, 64 tones
+     - ``track_mode_cycle``
+     - Pass, 17 frames matched the model, 12 of them in record format 1
+     - 0 of 38,000
+     - 0 of 38,015
+   * - Synthesized, 64 tones
+     - ``capture_events_single``
+     - Pass, 19 event frames with 6 events matched the model
+     - 0 of 42,000
+     - 0 of 42,017
+   * - Routed, 64 tones
+     - ``loopback_basic``
+     - Pass, 11 frames matched the model
+     - 0 of 26,000
+     - 0 of 26,015
+   * - Routed, 64 tones
+     - ``track_mode_cycle``
+     - Pass, 17 frames matched the model, 12 of them in record format 1
+     - 0 of 38,000
+     - 0 of 38,015
+   * - Routed, 64 tones
+     - ``capture_events_single``
+     - Pass, 19 event frames with 6 events matched the model
+     - 0 of 42,000
+     - 0 of 42,017
+
+In ``capture_events_single`` capture runs in EVENTS mode in ADC mode with noise. Single photon pulses on six tones pass through their resonator plants, and each is sent as one event, while every window frame is suppressed. The ADC words of the plants matched the model on every cycle (42,000 of 42,000) in both runs.
+
+Run time of this run, with ``FLOW_THREADS=3`` unless the table says otherwise, on a machine shared with test suites, proofs and mutant runs at a load average of 11 to 27 on its 8 cores. The units were laid out two at a time, each by its own ``make pnr-<unit>``, not by one ``make pnr``. Each layout time is the sum of its stage logs (``scripts/pnr_summary.py --times``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - ``make synth-small``, ``FLOW_THREADS=2``, beside the 1,024-tone synthesis
+     - 5.3 min
+     - 2.4 GB
+   * - ``make synth-product``
+     - 14.7 min
+     - 6.0 GB
+   * - ``make pnr-<unit>``, the longest units
+     - 8.7 min (``tbx_anly``), 7.6 min (``tbx_synth``)
+     - 1.4 and 1.6 GB
+   * - ``make pnr-tbx_pulse``, ``make pnr-tbx_event``
+     - 1.9 and 3.5 min
+     - 0.8 and 0.7 GB
+   * - ``make pnr-joined``
+     - 0.6 min
+     - 3.8 GB
+   * - ``make equivalence-synth``
+     - 7.4 min
+     - 9.0 GB
+   * - ``make equivalence-routed``
+     - 8.3 min
+     - 8.8 GB
+   * - ``make gate-sim``, ``make gate-sim-routed``, ``FLOW_THREADS=2``, side by side
+     - 3.1 and 3.0 min (65 s, 52 s and 58 s, then 48 s, 61 s and 63 s for the three cases)
+     - 1.1 and 1.3 GB
+
+The layout runs took about 50 minutes of wall time in all, in five rounds of two at a time. Six of the 20 unit runs repeated a unit: ``tbx_csum``, ``tbx_adcfe`` and ``tbx_regs`` once the RTL was final, and ``tbx_demod``, ``tbx_pulse`` and ``tbx_regs`` after the register in ``tbx_pulse``. The equivalence checks ran one at a time, with nothing but the gate-level runs of this flow beside them.
 
 Caveats
 -------
@@ -627,6 +927,9 @@ Caveats
 * Hold in the joined timing is thin. On the tracked design the worst path of all has 0.7 ps at BC inside ``u_demod``, whose hold is repaired to 0 ps (1.2 ps inside ``u_anly`` on release 1.0). A change in any unit can bring back a joined hold miss of the kind seen on ``a0be833``.
 * The reference of the RTL holds x in a memory read and in a constant. The equivalence check takes such an x as a value that can be anything, as synthesis does.
 * Glitches on the clears are not checked by the equivalence runs, because the control rule is off.
+* The 64-tone synthesis of the capture design misses the clock in its timing report by 12.0 ps on the register file's read select (Capture design). Its read paths moved by about 90 ps with a one-register change in another unit, so the report's margin on them says little about the next change.
+* The worst joined setup path of the capture design has 15.8 ps at WC. It leaves and re-enters ``u_demod`` through ``u_pkt``, and hold buffers of ``u_demod`` take 797.8 ps of it. A path that passes through a unit from port to port is budgeted at each unit's ports, not as a whole, so only the joined timing sees it.
+* The gate in the top module of the 64-tone netlist has no layout, and the joined timing times it without wires.
 
 Not run
 -------
@@ -634,7 +937,8 @@ Not run
 * On the tracked design: the hand timing of the ``u_synth`` paths of the joined run.
 * Layout of the 64-tone block as one design, and any layout of the 1,024-tone build.
 * Equivalence and gate-level runs of the 1,024-tone build.
-* Gate-level runs of any case but ``loopback_basic`` and ``track_mode_cycle``, and any gate-level run with timing.
+* Gate-level runs of any case but ``loopback_basic``, ``track_mode_cycle`` and ``capture_events_single``, and any gate-level run with timing.
+* On the capture design: one ``make pnr`` of all units (each unit ran by its own ``make pnr-<unit>``), and synthesis with any seed but the default.
 * The glitch rule of the equivalence check on this tree. It was last tried on ``700693d``.
 * The GDS merge and DRC of the layout outside the router. The flow stops at the final report.
 * The joined timing with every input of a gate timed on its own, and the timing of the adder's arcs in ``tbx_synth`` alone. Both were last done by hand on ``a0be833``.
