@@ -648,9 +648,9 @@ Synthesis, measured by ``make synth-small`` and ``make synth-product`` on ``d06b
      - +85.7 ps
      - +42 ps
 
-The 1,024-tone build meets the clock. Its worst path runs inside the quality monitor, from ``u_qmon.g_part[0].var_q[6][2]`` to ``update_low_7[25]``, as on release 1.0. The 64-tone build misses it by 12.0 ps on the read select of the register file, from ``u_regs/address[4]`` to ``prdata[24]``, an output with a 600 ps output delay. That is the only endpoint with negative slack, and the next are the byte products of ``tbx_track_tone`` (+8.3 ps, ``u_track/g_lane[0].u_tone.zs_im_3[7]`` to ``low_low_4[0][15]``) and ``prdata[23]`` (+11.5 ps).
+The 1,024-tone build meets the clock. Its worst path runs inside the quality monitor, from ``u_qmon.g_part[0].var_q[6][2]`` to ``update_low_7[25]``, as on release 1.0. The 64-tone build misses the clock by 12.0 ps on the read select of the register file, from ``u_regs/address[4]`` to ``prdata[24]``, an output with a 600 ps output delay. That is the only endpoint with negative slack, and the next are the byte products of ``tbx_track_tone`` (+8.3 ps, ``u_track/g_lane[0].u_tone.zs_im_3[7]`` to ``low_low_4[0][15]``) and ``prdata[23]`` (+11.5 ps). Note that ``make synth-small`` therefore fails on this tree, and the unattended flow of Running the flow stops there. The steps below were run one by one on the netlist that it wrote.
 
-On commit ``6da56b7``, one register earlier, ``make synth-small`` met the clock by 8.3 ps, on the ``tbx_track_tone`` path above, and the read paths of ``u_regs`` had more than 74 ps. Registering the aborted count in ``tbx_pulse`` (below) changed the netlists of ``tbx_pulse``, ``tbx_demod`` and ``tbx_regs`` only, and synthesis then mapped the read select of ``tbx_regs`` anew. Its worst path now passes a net of 47 loads driven by one OR2x2 gate. A second form of the same register (as wide as the active count) gave the same −12.0 ps. The register file's read path thus moves by about 90 ps with changes outside it, and its margin in the timing report cannot be relied on. The layout repairs it: in the joined timing below the worst path to ``prdata`` has 172.7 ps at WC and 892.1 ps at BC. Note that ``make synth-small`` therefore fails on this tree, and the unattended flow of Running the flow stops there. The steps below were run one by one on the netlist that it wrote.
+On commit ``6da56b7``, one register earlier, ``make synth-small`` met the clock by 8.3 ps, on the ``tbx_track_tone`` path above, and the read paths of ``u_regs`` had more than 74 ps. Registering the aborted count in ``tbx_pulse`` (below) changed the netlists of ``tbx_pulse``, ``tbx_demod`` and ``tbx_regs`` only, and synthesis then mapped the read select of ``tbx_regs`` anew. Its worst path now passes a net of 47 loads driven by one OR2x2 gate. A second form of the same register (as wide as the active count), synthesized on a copy of the tree and not committed, gave the same −12.0 ps. The register file's read path thus moves by about 90 ps with changes outside it, and its margin in the timing report cannot be relied on. The layout repairs it: in the joined timing below the worst path to ``prdata`` has 172.7 ps at WC and 892.1 ps at BC.
 
 Layout of the 64-tone units, measured by ``make pnr-<unit>`` for every unit and ``make pnr-summary``. Slacks are in picoseconds.
 
