@@ -927,7 +927,7 @@ Caveats
 * Hold in the joined timing is thin. On the tracked design the worst path of all has 0.7 ps at BC inside ``u_demod``, whose hold is repaired to 0 ps (1.2 ps inside ``u_anly`` on release 1.0). A change in any unit can bring back a joined hold miss of the kind seen on ``a0be833``.
 * The reference of the RTL holds x in a memory read and in a constant. The equivalence check takes such an x as a value that can be anything, as synthesis does.
 * Glitches on the clears are not checked by the equivalence runs, because the control rule is off.
-* The 64-tone synthesis of the capture design misses the clock in its timing report by 12.0 ps on the register file's read select (Capture design). Its read paths moved by about 90 ps with a one-register change in another unit, so the report's margin on them says little about the next change.
+* The 64-tone synthesis of the capture design misses the clock in its timing report by 12.0 ps on the register file's read select (Capture design). Its read paths moved by about 90 ps with a one-register change in another unit, so the report's margin on them says little about the next change. Trial syntheses of the same RTL with two other seeds, outside the flow, missed the clock by far more, on the same read select and on a path from ``u_time/cs_first`` into the sweep's offset in ``u_regs``.
 * The worst joined setup path of the capture design has 15.8 ps at WC. It leaves and re-enters ``u_demod`` through ``u_pkt``, and hold buffers of ``u_demod`` take 797.8 ps of it. A path that passes through a unit from port to port is budgeted at each unit's ports, not as a whole, so only the joined timing sees it.
 * The gate in the top module of the 64-tone netlist has no layout, and the joined timing times it without wires.
 
@@ -938,7 +938,7 @@ Not run
 * Layout of the 64-tone block as one design, and any layout of the 1,024-tone build.
 * Equivalence and gate-level runs of the 1,024-tone build.
 * Gate-level runs of any case but ``loopback_basic``, ``track_mode_cycle`` and ``capture_events_single``, and any gate-level run with timing.
-* On the capture design: one ``make pnr`` of all units (each unit ran by its own ``make pnr-<unit>``), and synthesis with any seed but the default.
+* On the capture design: one ``make pnr`` of all units (each unit ran by its own ``make pnr-<unit>``), and synthesis with any seed but the default in the flow.
 * The glitch rule of the equivalence check on this tree. It was last tried on ``700693d``.
 * The GDS merge and DRC of the layout outside the router. The flow stops at the final report.
 * The joined timing with every input of a gate timed on its own, and the timing of the adder's arcs in ``tbx_synth`` alone. Both were last done by hand on ``a0be833``.
