@@ -22,6 +22,7 @@ module tbx_pulse
     /* verilator lint_off UNUSEDSIGNAL */
     input  capture_ctl_t    ctl,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic            drain_start,
     output pulse_bits_t     pulse_bits,
     output event_pair_t     events,
     output capture_status_t status
@@ -174,6 +175,10 @@ module tbx_pulse
   // Take a window from its first drained pair
   assign take_drain = drain.valid && drain.first;
   assign clearing   = take_drain && drain_hdr.first;
+
+  // Pass the window's first pair on to the event store
+  // The event store takes its drain start from here so that no gate sits between the units.
+  assign drain_start = take_drain;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -85,6 +85,7 @@ module tbx_top
   pulse_in_t                      pulse_in;
   pulse_bits_t                    pulse_bits;
   event_pair_t                    event_pair;
+  logic                           drain_start;
   capture_ctl_t                   capture_ctl;
   capture_status_t                capture_status;
   event_status_t                  event_status;
@@ -292,16 +293,17 @@ module tbx_top
   tbx_pulse #(
       .CFG(CFG)
   ) u_pulse (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .drain     (drain),
-      .drain_soon(drain_soon),
-      .drain_hdr (drain_hdr),
-      .pulse_in  (pulse_in),
-      .ctl       (capture_ctl),
-      .pulse_bits(pulse_bits),
-      .events    (event_pair),
-      .status    (capture_status)
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .drain      (drain),
+      .drain_soon (drain_soon),
+      .drain_hdr  (drain_hdr),
+      .pulse_in   (pulse_in),
+      .ctl        (capture_ctl),
+      .drain_start(drain_start),
+      .pulse_bits (pulse_bits),
+      .events     (event_pair),
+      .status     (capture_status)
   );
 
   tbx_event #(
@@ -309,7 +311,7 @@ module tbx_top
   ) u_event (
       .clk        (clk),
       .rst_n      (rst_sync_n),
-      .drain_start(drain.valid && drain.first),
+      .drain_start(drain_start),
       .drain_hdr  (drain_hdr),
       .cfg        (capture_ctl.cfg),
       .event_pair (event_pair),

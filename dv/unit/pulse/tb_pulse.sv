@@ -73,21 +73,29 @@ module tb_pulse_env
   pulse_bits_t pulse_bits;
   event_pair_t events;
   capture_status_t status;
+  logic drain_start;
 
   tbx_pulse #(
       .CFG(CFG)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .drain     (drain),
-      .drain_soon(drain_soon),
-      .drain_hdr (drain_hdr),
-      .pulse_in  (pulse_in),
-      .ctl       (ctl),
-      .pulse_bits(pulse_bits),
-      .events    (events),
-      .status    (status)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .drain      (drain),
+      .drain_soon (drain_soon),
+      .drain_hdr  (drain_hdr),
+      .pulse_in   (pulse_in),
+      .ctl        (ctl),
+      .drain_start(drain_start),
+      .pulse_bits (pulse_bits),
+      .events     (events),
+      .status     (status)
   );
+
+  // Check the drain start passed on to the event store
+  a_drain_start :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_start == (drain.valid && drain.first))
+  else $error("tb_pulse: drain start %0b for a pair with valid %0b and first %0b", drain_start, drain.valid,
+                  drain.first);
 
   string label;
   string vectors;
