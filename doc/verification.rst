@@ -851,7 +851,7 @@ The run takes 329,089 cycles. ``--seed N`` of the generator gives another stimul
 Capture unit
 ------------
 
-``make unit-pulse`` drives ``tbx_pulse`` on its own ports at 64 and at 1,024 tones side by side on one clock (``+tones=64`` runs the small build alone). ``dv/unit/pulse/gen_vectors.py`` plays windows of drained pairs with their headers, measurements and settings through the capture model of ``dv/model/tbx_model/capture.py`` and writes the commands and the expected outputs. The testbench checks the pulse bits at stage 10, the events and trigger counts at stage 12, the aborted count in the first cycle of a clearing window, the truncation count of every window, and every region read with its wait. The generator refuses a vector set that misses warm-up, triggers, ends below the end level, truncation and the new warm-up after it, hold-off, unusable records inside a pulse (window flags, saturation and retune), a clearing with active pulses, windows with capture off, settings changed between windows (a lowered maximum length and warm-up among them), both polarities, G_b of 0 and 12, region accesses between and during drains, and a reset in mid-drain with an access in the first cycle after it.
+``make unit-pulse`` drives ``tbx_pulse`` on its own ports at 64 and at 1,024 tones side by side on one clock (``+tones=64`` runs the small build alone). ``dv/unit/pulse/gen_vectors.py`` plays windows of drained pairs with their headers, measurements and settings through the capture model of ``dv/model/tbx_model/capture.py`` and writes the commands and the expected outputs. The testbench checks the pulse bits at stage 10, the events and trigger counts at stage 12, the aborted count in the second cycle of a clearing window (c_d + 1), the truncation count of every window, and every region read with its wait. The generator refuses a vector set that misses warm-up, triggers, ends below the end level, truncation and the new warm-up after it, hold-off, unusable records inside a pulse (window flags, saturation and retune), a clearing with active pulses, windows with capture off, settings changed between windows (a lowered maximum length and warm-up among them), both polarities, G_b of 0 and 12, region accesses between and during drains, and a reset in mid-drain with an access in the first cycle after it.
 
 ``make pulse-target`` runs the same testbench on a seeded set from ``gen_vectors.py --pulse-target``. Each tone's measurement is a baseline with Gaussian noise of a stated sigma, and each pulse adds the window averages of an exponential decay from a random arrival inside a window, so the arrival window sees only part of it. The set holds at least 1,000 pulses with peaks of 8 σ to 50 σ and thresholds of 5 σ. ``score_pulses.py`` reads the events the simulator produced, which the testbench has checked against the model, and prints the share of pulses that gave an event whose trigger window is the arrival window or the next, the share of pulse-free records that triggered, and every miss. A record counts as pulse-free when the pulses add less than half of 1/256 bin to it, and the warm-up windows are left out. The script fails when a target is missed or a file cannot be read. The figure is taken on measurements fed to the unit, not through the converters and the banks.
 

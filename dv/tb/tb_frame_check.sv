@@ -2,7 +2,9 @@
 
 module tb_frame_check #(
   parameter int TONES = 64,
-  parameter int BEATS = 3 + 3 * TONES / 4
+  parameter int BEATS = 3 + 3 * TONES / 4,
+  // Only the frame builder's unit testbench, whose vectors have no window kinds, clears it
+  parameter bit KINDS_REQUIRED = 1'b1
 ) (
   input  logic       clk,
   input  logic       active,
@@ -274,11 +276,9 @@ module tb_frame_check #(
     have_windows = load_windows({dir, "/windows.txt"}, windows) >= 0;
 
     // Read what the model makes of each window
-    // Every top-level case has kinds.txt. A unit vector set has no case
-    // description and may go without it.
     have_kinds = load_kinds({dir, "/kinds.txt"}) >= 0;
     if (have_kinds) check_kinds({dir, "/kinds.txt"});
-    else if (case_json().len() > 0) $fatal(1, "tb_frame_check: cannot open %s/kinds.txt", dir);
+    else if (KINDS_REQUIRED) $fatal(1, "tb_frame_check: cannot open %s/kinds.txt", dir);
 
     // Open the capture of received frames
     begin

@@ -44,6 +44,8 @@ module tbx_pkt_sva
   logic [BEAT_BITS-1:0] in_final;
   logic [BEAT_BITS-1:0] out_final;
   logic [BEAT_BITS-1:0] out_finals [FORMAT_DEPTH];
+  logic                 out_events [FORMAT_DEPTH];
+  logic [2:0]           windows_open;
   logic [1:0]           format_write;
   logic [1:0]           format_read;
   logic [2:0]           formats_open;
@@ -84,6 +86,7 @@ module tbx_pkt_sva
       if (frame_started) begin
         in_final                 <= start_final;
         out_finals[format_write] <= start_final;
+        out_events[format_write] <= !window_started;
         format_write             <= format_write + 1'b1;
       end
       if (last_accept) begin
@@ -100,12 +103,14 @@ module tbx_pkt_sva
     if (!rst_n) begin
       out_beat    <= '0;
       frames_open <= '0;
+      windows_open <= '0;
       awaiting    <= 1'b0;
     end else begin
       if (accept) begin
         out_beat <= axis.tlast ? '0 : out_beat + 1'b1;
       end
       frames_open <= frames_open + 3'(reserving_take) - 3'(last_accept);
+      windows_open <= windows_open + 3'(window_take) - 3'(last_accept && !out_events[format_read]);
       if (frame_take) begin
         awaiting <= 1'b1;
       end else if (rec.valid && rec.last) begin
@@ -174,6 +179,10 @@ module tbx_pkt_sva
   a_frames_owed :
   assert property (@(posedge clk) disable iff (!rst_n) frames_open <= 3'd3)
   else $error("more than three frames owed");
+
+  a_window_frames_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) windows_open <= 3'd2)
+  else $error("more than two window frames owed");
 
   a_take_after_records :
   assert property (@(posedge clk) disable iff (!rst_n) frame_take |-> !awaiting)

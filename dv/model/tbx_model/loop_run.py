@@ -211,7 +211,7 @@ class LoopRun:
         for name, count, span in (("CAPTURE_TRIGGERS", outcome.triggers, (drain, request)),
                                   ("CAPTURE_TRUNCATED", outcome.truncated, (drain, request)),
                                   ("CAPTURE_LOST", lost, (drain, request)),
-                                  ("CAPTURE_ABORTED", outcome.aborted, (drain, drain)),
+                                  ("CAPTURE_ABORTED", outcome.aborted, (drain + 1, drain + 1)),
                                   ("CAPTURE_COINCIDENT", int(marked), (drain, request))):
             self.events[name] += [span] * count
         if on or outcome.cleared:

@@ -51,7 +51,10 @@ module tb_frames;
     .beats        (sink_beats)
   );
 
-  tb_frame_check #(.TONES(TONES)) frame_check (
+  tb_frame_check #(
+    .TONES         (TONES),
+    .KINDS_REQUIRED(1'b0)
+  ) frame_check (
     .clk           (clk),
     .active        (active),
     .final_segment (1'b1),
