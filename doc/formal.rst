@@ -1,7 +1,7 @@
 Formal verification
 ===================
 
-Seven units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, ownership of the two result banks, the APB handshake, the effect of a rejected write, the gate on window starts, the PPS qualifier's recovery from a missing pulse and its expected time after a counter load, and the tracking-change protocol of the change control, the sequencer and the loop. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation. Where a property needs registers that follow the unit, such as the tracking change in flight, the staging words since their read or the channel samples since a cancel, they are written once as a small module (``dv/formal/tbx_<name>_follower.sv``) that the harness and the checker both instantiate.
+Eight units are checked with formal proofs at small sizes, for the properties that simulation reaches least reliably: order through the descriptor FIFO and the frame store, the choice between window and event frames, ownership of the two result banks and of the three event banks, events kept, lost and sent exactly once, the APB handshake, the effect of a rejected write, the gate on window starts, the PPS qualifier's recovery from a missing pulse and its expected time after a counter load, and the tracking-change protocol of the change control, the sequencer and the loop. Each proof runs on one unit. Its harness in ``dv/formal/<unit>_formal.sv`` instantiates the unit, constrains the inputs to what the neighbouring units drive and states every property as an immediate assertion, which is the form that the proof tools read. The same properties are written as concurrent assertions in ``dv/formal/sva``, bound to the units and checked in simulation. Where a property needs registers that follow the unit, such as the tracking change in flight, the staging words since their read or the channel samples since a cancel, they are written once as a small module (``dv/formal/tbx_<name>_follower.sv``) that the harness and the checker both instantiate.
 
 A property that needs a choice, such as the descriptor or beat to follow, takes it from a free harness input, so the proof covers every choice. A proof is unbounded when PDR or k-induction closes it. Otherwise it is a bounded model check from reset, and the depth in cycles is given in the ``.sby`` file and in the tables below. Most k-induction proofs need helper properties, which state how the harness's own registers and the unit's registers follow each other. A helper is asserted and proved like any other property, so it only rules out unreachable states from the induction and assumes nothing.
 
@@ -489,6 +489,7 @@ The following faults are deliberate test bugs. Each was applied to its own copy 
 Not proved in capture
 ~~~~~~~~~~~~~~~~~~~~~
 
+- A reset after the first cycle. Both capture harnesses hold the reset released from cycle 1 on, so a reset in mid-drain or mid-read is checked only in simulation (the unit testbench of ``tbx_event`` and ``capture_reset_mid``).
 - The veto and the coincidence marks. The event store proof cuts the marks and leaves the veto off. A vetoed event is checked in simulation, where ``a_event_sent`` requires every kept event to be sent or counted as vetoed.
 - The event store's drain count and the timing of t_r, which the harness takes from the unit.
 - The order of the frames taken past 20 cycles after reset and the whole frames on the stream past 18 cycles, for either kind. Beyond that, the order rests on the unbounded choice rule and on the rule that a frame of either kind is taken only into an empty frame store, which the unit's assertions ``a_take_finds_nothing_reserved`` and ``a_event_take_when_empty`` check in simulation. Frames of record format 1 beside event frames are checked in simulation only.
