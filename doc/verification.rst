@@ -1297,6 +1297,8 @@ The channel sums then took the package clamp and clip test too, which made ``tbx
 
 They added M307 to M309. No row left the table in either follow.
 
+The event store then took its drain start from the capture unit rather than from a gate in the top level, and the capture unit's connections in ``tbx_top`` were realigned. The lines of M298 (the drain start gate) and M299 (a realigned connection) are gone, so both rows left the table. ``tbx_top`` then has no drawable control line, and its third datapath row was drawn again, as M310, with ``--operators second --kind datapath --count 1 top=case-capture_track_rest:rtl/tbx_top.sv`` and the same seed and revision.
+
 .. list-table:: Rows of the files changed since release 1.1
    :header-rows: 1
 
@@ -1373,9 +1375,9 @@ They added M307 to M309. No row left the table in either follow.
      - 3
      - 17
    * - ``tbx_top``
-     - 1
+     - 0
      - 3
-     - 7
+     - 6
    * - ``tbx_track``
      - 3
      - 3
@@ -1385,17 +1387,17 @@ They added M307 to M309. No row left the table in either follow.
      - 3
      - 11
 
-``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. The two hand rows count among the control rows of ``tbx_track_tone``. The table now holds 256 faults.
+``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. The two hand rows count among the control rows of ``tbx_track_tone``. The table now holds 255 faults.
 
 Twelve files stay short of three rows of a kind on their changed lines, because they have fewer drawable changed lines of that kind or because faults on those lines did not compile. The counts below are the changed lines that either operator list reaches, by the drawer's keyword rule:
 
 * ``tbx_adcfe`` has no changed line left, as its only change since release 1.1 removes the clip test.
-* ``tbx_change``, ``tbx_demod``, ``tbx_pkg`` and ``tbx_time`` have no drawable control line (8, 5, 19 and 3 drawable datapath lines).
+* ``tbx_change``, ``tbx_demod``, ``tbx_pkg``, ``tbx_time`` and ``tbx_top`` have no drawable control line (8, 5, 19, 3 and 19 drawable datapath lines).
 * ``tbx_csum`` has 1 drawable changed line, a datapath line, and no control line.
 * ``tbx_counters`` has 3 drawable datapath lines, and the faults on two of them (M286, M287) did not compile.
 * ``tbx_qmon`` has 2 drawable control lines and 1 datapath line, and ``tbx_result_buf`` 2 datapath lines and no control line.
 * ``tbx_regs`` has 3 drawable control lines. The faults on the two that the first list reaches (M263, M264) did not compile, so its one control row (M290) comes from the second list.
-* ``tbx_settings`` has 2 drawable control lines, and ``tbx_top`` 1.
+* ``tbx_settings`` has 2 drawable control lines.
 
 Of the 73 capture rows, 65 are caught by their unit testbench. M229 is caught only by the event store's own assertion that the header counts settle by t_r, because the flag that it changes feeds nothing else. Eight are proved equivalent as described below. Three survived their testbenches at first, and each got the stimulus that catches it:
 
@@ -1410,7 +1412,7 @@ Of the 15 rows drawn or added since (M293 to M309 less the two refused), 13 were
 * M304 widens the coincidence history from 256 to 512 windows. No event's trigger window lies more than 254 windows back, because a pulse ends within the maximum length of 255 records and a new epoch clears every pulse, so no test can catch it. SymbiYosys proves it equal to the design by 1-induction on a miter of the event store at 64 tones (``dv/mutants/equivalence/M304.sby``), which reads the mutated package under a name of its own and relates every final slot of one history to the slot of the same window in the other. The miter assumes that completed windows are numbered one after another, that each drain sends its pairs from first to last and closes before the next drain starts, and that no event's trigger window lies more than 255 windows back. No tool checks these facts of the drain schedule and the capture unit. The proof took 50 s, and the same miter fails its induction step on a copy whose lookup takes ages 2 and 3 as not recent, and on the mutant with the age bound raised to 300.
 * M309 narrows the registered aborted count by two bits, which loses only counts of 512 or more. The pulse unit vectors at 1,024 tones now start a pulse on nearly every idle tone in the window before the forced clearing, which then aborts 574 pulses, and the generator refuses stimulus whose largest clearing aborts no more than half the tones. ``unit-pulse`` catches M309 with these vectors, and the 64-tone vectors are unchanged.
 
-``scripts/run_mutants.py``, which ``make mutants`` runs, was then run on the whole table of 254 rows at commit ``7da9608``, three at a time on a machine shared with other jobs at a load of about 25, in 1,688 s of wall time and 4,837 s of row time. Every row but M304 was caught, proved or waived, and M304 is proved since. The rows of ``unit-pulse``, M308 and M309 among them, were run again after the timing fix with the new vectors (``scripts/run_mutants.py --only``), and all 14 were caught in 21 s. The 13 new rows of the whole run took 428 s of its row time, about 9% of the whole, and M308 and M309 take 3 s each, so the CI run of ``make mutants`` grows by about a tenth, roughly 100 s at its last 1,092 s.
+``scripts/run_mutants.py``, which ``make mutants`` runs, was then run on the whole table of 254 rows at commit ``7da9608``, three at a time on a machine shared with other jobs at a load of about 25, in 1,688 s of wall time and 4,837 s of row time. Every row but M304 was caught, proved or waived, and M304 is proved since. The rows of ``unit-pulse``, M308 and M309 among them, were run again after the timing fix with the new vectors (``scripts/run_mutants.py --only``), and all 14 were caught in 21 s. The 13 new rows of the whole run took 428 s of its row time, about 9% of the whole, and M308 and M309 take 3 s each, so the CI run of ``make mutants`` grows by about a tenth, roughly 100 s at its last 1,092 s. After the drain start moved, the 31 rows of the capture unit, the event store, the top level and the top-level capture cases were run again (``scripts/run_mutants.py --only``) in 81 s. M310 and every other row of them was caught, apart from the proved M227, M228 and M304.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1
@@ -1418,7 +1420,7 @@ Of the 15 rows drawn or added since (M293 to M309 less the two refused), 13 were
    * - Outcome
      - Faults
    * - caught by its test
-     - 223
+     - 222
    * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
      - 31 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M115, M119, M175, M176, M163, M164, M156, M201, M227, M228, M231, M234, M236, M237, M239, M272, M304)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
