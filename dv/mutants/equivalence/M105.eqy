@@ -66,5 +66,10 @@ gate-nomatch capture_page_req*
 gold-nomatch u_capture_regs.req*
 gate-nomatch u_capture_regs.req*
 
+# Leave the doubled remainders of the staging divider unmatched. Two of them can merge in one copy
+# and not in the other, and partitioning then stops on a gold bit with two matches.
+gold-nomatch u_change.u_table.u_stage.g_stage*.g_split.doubled*
+gate-nomatch u_change.u_table.u_stage.g_stage*.g_split.doubled*
+
 [collect tbx_regs]
 join apb_rsp
