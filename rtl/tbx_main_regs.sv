@@ -78,14 +78,42 @@ module tbx_main_regs
   localparam int unsigned FE_IQ_ENABLE = 12;
   localparam logic [1:0] INPUT_RESERVED = 2'd3;
 
+  localparam int unsigned WORDS = 64;
+  localparam int unsigned WORD_LSB = 2;
+
+  // Words that answer a read or take a write
+  localparam logic [WORDS-1:0] READ_WORDS = (WORDS'(1) << ADDR_ID[7:2])
+      | (WORDS'(1) << ADDR_CONFIG[7:2]) | (WORDS'(1) << ADDR_CONTROL[7:2])
+      | (WORDS'(1) << ADDR_STATUS[7:2]) | (WORDS'(1) << ADDR_ERROR[7:2])
+      | (WORDS'(1) << ADDR_N_NEXT[7:2]) | (WORDS'(1) << ADDR_N_ACTIVE[7:2])
+      | (WORDS'(1) << ADDR_N_PENDING[7:2]) | (WORDS'(1) << ADDR_COMMIT[7:2])
+      | (WORDS'(1) << ADDR_EPOCH[7:2]) | (WORDS'(1) << ADDR_DELAY[7:2])
+      | (WORDS'(1) << ADDR_HEADROOM[7:2]) | (WORDS'(1) << ADDR_FE_CONTROL[7:2])
+      | (WORDS'(1) << ADDR_IQ_GAIN[7:2]) | (WORDS'(1) << ADDR_IQ_PHASE[7:2])
+      | (WORDS'(1) << ADDR_DC_RE[7:2]) | (WORDS'(1) << ADDR_DC_IM[7:2])
+      | (WORDS'(1) << ADDR_COUNT_LO[7:2]) | (WORDS'(1) << ADDR_COUNT_HI[7:2])
+      | (WORDS'(1) << ADDR_SWEEP_STEP[7:2]) | (WORDS'(1) << ADDR_SWEEP_K[7:2])
+      | (WORDS'(1) << ADDR_SWEEP_COUNT[7:2]) | (WORDS'(1) << ADDR_SWEEP_END[7:2])
+      | (WORDS'(1) << ADDR_SWEEP_CONTROL[7:2]) | (WORDS'(1) << ADDR_SWEEP_STATUS[7:2]);
+  localparam logic [WORDS-1:0] WRITE_WORDS = (WORDS'(1) << ADDR_CONTROL[7:2])
+      | (WORDS'(1) << ADDR_ERROR[7:2]) | (WORDS'(1) << ADDR_N_NEXT[7:2])
+      | (WORDS'(1) << ADDR_COMMIT[7:2]) | (WORDS'(1) << ADDR_DELAY[7:2])
+      | (WORDS'(1) << ADDR_HEADROOM[7:2]) | (WORDS'(1) << ADDR_FE_CONTROL[7:2])
+      | (WORDS'(1) << ADDR_IQ_GAIN[7:2]) | (WORDS'(1) << ADDR_IQ_PHASE[7:2])
+      | (WORDS'(1) << ADDR_SWEEP_STEP[7:2]) | (WORDS'(1) << ADDR_SWEEP_K[7:2])
+      | (WORDS'(1) << ADDR_SWEEP_COUNT[7:2]) | (WORDS'(1) << ADDR_SWEEP_END[7:2])
+      | (WORDS'(1) << ADDR_SWEEP_CONTROL[7:2]);
+
   logic                             access;
   logic                             write;
-  logic         [              7:0] offset;
+  logic         [        WORDS-1:0] word_select;
+  logic                             counter_select;
+  logic                             address_miss;
+  logic         [WORDS-1:0][APB_DATA_BITS-1:0] read_value;
   logic         [APB_DATA_BITS-1:0] wdata;
   logic         [APB_DATA_BITS-1:0] rdata;
   logic         [   ERROR_BITS-1:0] fail;
   logic         [              2:0] counter_index;
-  logic                             counter_hit;
   logic         [             31:0] counter_value;
   logic         [     COUNTERS-1:0] counter_events;
 
@@ -122,12 +150,23 @@ module tbx_main_regs
 
   assign access = req.access;
   assign write = req.write;
-  assign offset = req.offset;
   assign wdata = req.wdata;
 
   // Decode the access
-  assign counter_index = offset[4:2];
-  assign counter_hit = (offset[7:5] == ADDR_COUNTERS[7:5]) && (counter_index < 3'(COUNTERS));
+  assign counter_index = req.offset[4:2];
+
+  // Decode the offset in the cycle before the access
+  // The word select is loaded with the register file's copy of the address, so the access cycle
+  // only combines live values with flops.
+  always_ff @(posedge clk) begin
+    if (req.load) begin
+      word_select <= WORDS'(1) << req.next_offset[7:WORD_LSB];
+    end
+  end
+
+  assign counter_select = word_select[ADDR_COUNTERS[7:2]+:COUNTERS] != '0;
+  assign address_miss = !counter_select
+      && ((write ? WRITE_WORDS : READ_WORDS) & word_select) == '0;
 
   assign status_word = {
     21'd0,
@@ -143,7 +182,41 @@ module tbx_main_regs
     time_rsp.state
   };
 
+  // Gather the read values by word
+  always_comb begin
+    read_value = '0;
+    read_value[ADDR_ID[7:2]] = BLOCK_ID;
+    read_value[ADDR_CONFIG[7:2]] = {8'(CFG.taps), 8'(CHANNELS), 16'(TONES)};
+    read_value[ADDR_STATUS[7:2]] = status_word;
+    read_value[ADDR_ERROR[7:2]] = APB_DATA_BITS'(error_bits);
+    read_value[ADDR_N_NEXT[7:2]] = APB_DATA_BITS'(n_next);
+    read_value[ADDR_N_ACTIVE[7:2]] = APB_DATA_BITS'(time_rsp.n_active);
+    read_value[ADDR_N_PENDING[7:2]] = APB_DATA_BITS'(status.n_pending);
+    read_value[ADDR_EPOCH[7:2]] = time_rsp.epoch;
+    read_value[ADDR_DELAY[7:2]] = APB_DATA_BITS'(delay);
+    read_value[ADDR_HEADROOM[7:2]] = APB_DATA_BITS'(status.headroom_written);
+    read_value[ADDR_FE_CONTROL[7:2]][1:0] = status.fe_written.input_sel;
+    read_value[ADDR_FE_CONTROL[7:2]][FE_DC_ENABLE] = status.fe_written.dc_enable;
+    read_value[ADDR_FE_CONTROL[7:2]][FE_DC_FREEZE] = status.fe_written.dc_freeze;
+    read_value[ADDR_FE_CONTROL[7:2]][FE_DC_SHIFT_LSB+:4] = status.fe_written.dc_shift;
+    read_value[ADDR_FE_CONTROL[7:2]][FE_IQ_ENABLE] = status.fe_written.iq_enable;
+    read_value[ADDR_IQ_GAIN[7:2]] = APB_DATA_BITS'(unsigned'(status.fe_written.iq_gain));
+    read_value[ADDR_IQ_PHASE[7:2]] = APB_DATA_BITS'(unsigned'(status.fe_written.iq_phase));
+    read_value[ADDR_DC_RE[7:2]] = fe_status.dc_re;
+    read_value[ADDR_DC_IM[7:2]] = fe_status.dc_im;
+    read_value[ADDR_COUNT_LO[7:2]] = time_rsp.count[31:0];
+    read_value[ADDR_COUNT_HI[7:2]] = count_high;
+    read_value[ADDR_SWEEP_STEP[7:2]] = APB_DATA_BITS'(sweep_step);
+    read_value[ADDR_SWEEP_K[7:2]] = APB_DATA_BITS'(sweep_k);
+    read_value[ADDR_SWEEP_COUNT[7:2]] = APB_DATA_BITS'(sweep_count);
+    read_value[ADDR_SWEEP_END[7:2]] = APB_DATA_BITS'(sweep_return);
+    read_value[ADDR_SWEEP_STATUS[7:2]][SWEEP_BITS-1:0] = time_rsp.sweep_active;
+    read_value[ADDR_SWEEP_STATUS[7:2]][SWEEP_RUNNING] = status.sweep_running;
+    read_value[ADDR_SWEEP_STATUS[7:2]][SWEEP_LATE] = status.sweep_late;
+  end
+
   // Answer the access
+  // The writes are told apart by the registered word select, which holds exactly one bit.
   always_comb begin
     rdata            = '0;
     fail             = '0;
@@ -167,124 +240,95 @@ module tbx_main_regs
     write_sweep_stop = 1'b0;
 
     if (write) begin
-      unique case (offset)
-        ADDR_CONTROL[7:0]: begin
-          if (wdata[CONTROL_START] && wdata[CONTROL_STOP]) begin
-            fail[ERR_VALUE] = 1'b1;
-          end else if (wdata[CONTROL_START] && !time_rsp.start_allowed) begin
-            fail[ERR_START] = 1'b1;
-          end else begin
-            write_start = wdata[CONTROL_START];
-            write_stop  = wdata[CONTROL_STOP];
-          end
+      if (word_select[ADDR_CONTROL[7:2]]) begin
+        if (wdata[CONTROL_START] && wdata[CONTROL_STOP]) begin
+          fail[ERR_VALUE] = 1'b1;
+        end else if (wdata[CONTROL_START] && !time_rsp.start_allowed) begin
+          fail[ERR_START] = 1'b1;
+        end else begin
+          write_start = wdata[CONTROL_START];
+          write_stop  = wdata[CONTROL_STOP];
         end
-        ADDR_ERROR[7:0]: write_error = 1'b1;
-        ADDR_N_NEXT[7:0]: begin
-          if (wdata < APB_DATA_BITS'(N_MIN) || wdata > APB_DATA_BITS'(N_MAX) || wdata[0]) begin
-            fail[ERR_N_ILLEGAL] = 1'b1;
-          end else begin
-            write_n_next = 1'b1;
-          end
+      end
+
+      write_error = word_select[ADDR_ERROR[7:2]];
+
+      if (word_select[ADDR_N_NEXT[7:2]]) begin
+        if (wdata < APB_DATA_BITS'(N_MIN) || wdata > APB_DATA_BITS'(N_MAX) || wdata[0]) begin
+          fail[ERR_N_ILLEGAL] = 1'b1;
+        end else begin
+          write_n_next = 1'b1;
         end
-        ADDR_COMMIT[7:0]: begin
-          if (!wdata[COMMIT_SWAP] && !wdata[COMMIT_NEW_N]) begin
-            fail[ERR_VALUE] = 1'b1;
-          end else if (status.sweep_running) begin
-            fail[ERR_SWEEP] = 1'b1;
-          end else if (status.pending) begin
-            fail[ERR_COMMIT] = 1'b1;
-          end else begin
-            write_commit = 1'b1;
-          end
+      end
+
+      if (word_select[ADDR_COMMIT[7:2]]) begin
+        if (!wdata[COMMIT_SWAP] && !wdata[COMMIT_NEW_N]) begin
+          fail[ERR_VALUE] = 1'b1;
+        end else if (status.sweep_running) begin
+          fail[ERR_SWEEP] = 1'b1;
+        end else if (status.pending) begin
+          fail[ERR_COMMIT] = 1'b1;
+        end else begin
+          write_commit = 1'b1;
         end
-        ADDR_DELAY[7:0]: begin
-          if (wdata < APB_DATA_BITS'(DELAY_MIN) || wdata > APB_DATA_BITS'(DELAY_MAX)
-              || time_rsp.state != SEQ_IDLE) begin
-            fail[ERR_DELAY] = 1'b1;
-          end else begin
-            write_delay = 1'b1;
-          end
+      end
+
+      if (word_select[ADDR_DELAY[7:2]]) begin
+        if (wdata < APB_DATA_BITS'(DELAY_MIN) || wdata > APB_DATA_BITS'(DELAY_MAX)
+            || time_rsp.state != SEQ_IDLE) begin
+          fail[ERR_DELAY] = 1'b1;
+        end else begin
+          write_delay = 1'b1;
         end
-        ADDR_HEADROOM[7:0]: write_headroom = 1'b1;
-        ADDR_FE_CONTROL[7:0]: begin
-          if (wdata[1:0] == INPUT_RESERVED) begin
-            fail[ERR_VALUE] = 1'b1;
-          end else begin
-            write_fe_control = 1'b1;
-          end
+      end
+
+      write_headroom = word_select[ADDR_HEADROOM[7:2]];
+
+      if (word_select[ADDR_FE_CONTROL[7:2]]) begin
+        if (wdata[1:0] == INPUT_RESERVED) begin
+          fail[ERR_VALUE] = 1'b1;
+        end else begin
+          write_fe_control = 1'b1;
         end
-        ADDR_IQ_GAIN[7:0]: write_iq_gain = 1'b1;
-        ADDR_IQ_PHASE[7:0]: write_iq_phase = 1'b1;
-        ADDR_SWEEP_STEP[7:0]: write_sweep_step = 1'b1;
-        ADDR_SWEEP_K[7:0], ADDR_SWEEP_COUNT[7:0]: begin
-          if (wdata == '0 || wdata > SWEEP_LIMIT) begin
-            fail[ERR_VALUE] = 1'b1;
-          end else begin
-            write_sweep_k    = (offset == ADDR_SWEEP_K[7:0]);
-            write_step_count = (offset == ADDR_SWEEP_COUNT[7:0]);
-          end
+      end
+
+      write_iq_gain    = word_select[ADDR_IQ_GAIN[7:2]];
+      write_iq_phase   = word_select[ADDR_IQ_PHASE[7:2]];
+      write_sweep_step = word_select[ADDR_SWEEP_STEP[7:2]];
+
+      if (word_select[ADDR_SWEEP_K[7:2]] || word_select[ADDR_SWEEP_COUNT[7:2]]) begin
+        if (wdata == '0 || wdata > SWEEP_LIMIT) begin
+          fail[ERR_VALUE] = 1'b1;
+        end else begin
+          write_sweep_k    = word_select[ADDR_SWEEP_K[7:2]];
+          write_step_count = word_select[ADDR_SWEEP_COUNT[7:2]];
         end
-        ADDR_SWEEP_END[7:0]: write_sweep_end = 1'b1;
-        ADDR_SWEEP_CONTROL[7:0]: begin
-          if (wdata[SWEEP_GO] && wdata[SWEEP_STOP]) begin
-            fail[ERR_VALUE] = 1'b1;
-          end else if (wdata[SWEEP_GO] && (status.sweep_running || status.pending
-              || time_rsp.state != SEQ_RUNNING || track_busy)) begin
-            fail[ERR_SWEEP] = 1'b1;
-          end else begin
-            write_sweep_go   = wdata[SWEEP_GO];
-            write_sweep_stop = wdata[SWEEP_STOP];
-          end
+      end
+
+      write_sweep_end = word_select[ADDR_SWEEP_END[7:2]];
+
+      if (word_select[ADDR_SWEEP_CONTROL[7:2]]) begin
+        if (wdata[SWEEP_GO] && wdata[SWEEP_STOP]) begin
+          fail[ERR_VALUE] = 1'b1;
+        end else if (wdata[SWEEP_GO] && (status.sweep_running || status.pending
+            || time_rsp.state != SEQ_RUNNING || track_busy)) begin
+          fail[ERR_SWEEP] = 1'b1;
+        end else begin
+          write_sweep_go   = wdata[SWEEP_GO];
+          write_sweep_stop = wdata[SWEEP_STOP];
         end
-        default: begin
-          write_counter = counter_hit;
-          fail[ERR_ADDRESS] = !counter_hit;
-        end
-      endcase
+      end
+
+      write_counter = counter_select;
     end else begin
-      unique case (offset)
-        ADDR_ID[7:0]: rdata = BLOCK_ID;
-        ADDR_CONFIG[7:0]: rdata = {8'(CFG.taps), 8'(CHANNELS), 16'(TONES)};
-        ADDR_CONTROL[7:0], ADDR_COMMIT[7:0], ADDR_SWEEP_CONTROL[7:0]: rdata = '0;
-        ADDR_STATUS[7:0]: rdata = status_word;
-        ADDR_ERROR[7:0]: rdata = APB_DATA_BITS'(error_bits);
-        ADDR_N_NEXT[7:0]: rdata = APB_DATA_BITS'(n_next);
-        ADDR_N_ACTIVE[7:0]: rdata = APB_DATA_BITS'(time_rsp.n_active);
-        ADDR_N_PENDING[7:0]: rdata = APB_DATA_BITS'(status.n_pending);
-        ADDR_EPOCH[7:0]: rdata = time_rsp.epoch;
-        ADDR_DELAY[7:0]: rdata = APB_DATA_BITS'(delay);
-        ADDR_HEADROOM[7:0]: rdata = APB_DATA_BITS'(status.headroom_written);
-        ADDR_FE_CONTROL[7:0]: begin
-          rdata[1:0] = status.fe_written.input_sel;
-          rdata[FE_DC_ENABLE] = status.fe_written.dc_enable;
-          rdata[FE_DC_FREEZE] = status.fe_written.dc_freeze;
-          rdata[FE_DC_SHIFT_LSB+:4] = status.fe_written.dc_shift;
-          rdata[FE_IQ_ENABLE] = status.fe_written.iq_enable;
-        end
-        ADDR_IQ_GAIN[7:0]: rdata = APB_DATA_BITS'(unsigned'(status.fe_written.iq_gain));
-        ADDR_IQ_PHASE[7:0]: rdata = APB_DATA_BITS'(unsigned'(status.fe_written.iq_phase));
-        ADDR_DC_RE[7:0]: rdata = fe_status.dc_re;
-        ADDR_DC_IM[7:0]: rdata = fe_status.dc_im;
-        ADDR_COUNT_LO[7:0]: begin
-          rdata = time_rsp.count[31:0];
-          read_count_low = 1'b1;
-        end
-        ADDR_COUNT_HI[7:0]: rdata = count_high;
-        ADDR_SWEEP_STEP[7:0]: rdata = APB_DATA_BITS'(sweep_step);
-        ADDR_SWEEP_K[7:0]: rdata = APB_DATA_BITS'(sweep_k);
-        ADDR_SWEEP_COUNT[7:0]: rdata = APB_DATA_BITS'(sweep_count);
-        ADDR_SWEEP_END[7:0]: rdata = APB_DATA_BITS'(sweep_return);
-        ADDR_SWEEP_STATUS[7:0]: begin
-          rdata[SWEEP_BITS-1:0] = time_rsp.sweep_active;
-          rdata[SWEEP_RUNNING]  = status.sweep_running;
-          rdata[SWEEP_LATE]     = status.sweep_late;
-        end
-        default: begin
-          rdata = counter_value;
-          fail[ERR_ADDRESS] = !counter_hit;
-        end
-      endcase
+      for (int word = 0; word < WORDS; word++) begin
+        rdata |= word_select[word] ? read_value[word] : '0;
+      end
+      rdata |= counter_select ? counter_value : '0;
+      read_count_low = word_select[ADDR_COUNT_LO[7:2]];
     end
+
+    fail[ERR_ADDRESS] = address_miss;
   end
 
   assign rsp.rdata = rdata;

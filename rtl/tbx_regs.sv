@@ -60,12 +60,24 @@ module tbx_regs
   localparam int unsigned REGION_WORD_LSB = 2;
   localparam int unsigned REGION_TONE_FIELD = REGION_BITS - REGION_TONE_LSB;
 
+  // Units that answer an access, one select bit each
+  localparam int unsigned SELECTS = 7;
+  localparam int unsigned SELECT_MAIN = 0;
+  localparam int unsigned SELECT_MON = 1;
+  localparam int unsigned SELECT_PPS = 2;
+  localparam int unsigned SELECT_TRACK = 3;
+  localparam int unsigned SELECT_CAPTURE = 4;
+  localparam int unsigned SELECT_TABLE = 5;
+  localparam int unsigned SELECT_REGION = 6;
+
   // Main page interface
   typedef struct packed {
     logic                        access;
     logic                        write;
     logic [MAIN_OFFSET_BITS-1:0] offset;
     logic [APB_DATA_BITS-1:0]    wdata;
+    logic                        load;
+    logic [MAIN_OFFSET_BITS-1:0] next_offset;
   } main_req_t;
 
   typedef struct packed {
@@ -161,6 +173,8 @@ module tbx_regs
   logic                         penable_q;
   logic                         pready_q;
   logic                         access;
+  logic                         respond;
+  logic                         idle;
   logic                         complete;
   logic     [APB_ADDR_BITS-1:0] address;
   logic                         write;
@@ -169,19 +183,27 @@ module tbx_regs
   logic                         request_aligned;
   logic                         table_in_range;
   logic                         region_in_range;
-  logic                         register_hit;
-  logic                         table_hit;
   logic                         table_bank;
   logic     [    TONE_BITS-1:0] table_tone;
   logic                         table_word;
-  logic                         page_hit;
-  logic     [              1:0] page_select;
   logic                         region_track;
-  logic                         region_hit;
   logic                         region_done;
   logic     [APB_DATA_BITS-1:0] region_rdata;
   logic                         track_region_access;
   logic                         capture_region_access;
+
+  // Decode of the next access
+  logic                         next_strobe_fail;
+  logic                         next_register_hit;
+  logic                         next_page_hit;
+  logic                         next_table_hit;
+  logic                         next_region_hit;
+  logic     [      SELECTS-1:0] next_select;
+  logic     [      SELECTS-1:0] unit_select;
+  logic     [      SELECTS-1:0] read_select;
+  logic                         address_miss;
+  logic                         address_fail;
+  logic     [APB_DATA_BITS-1:0] table_rdata;
 
   // Pages and response
   main_req_t                    main_req;
@@ -233,6 +255,15 @@ module tbx_regs
 
   assign access = psel_q && !(penable_q && pready_q);
 
+  // Copy the access phase for the port gates and the request flops
+  // The load enable of the request flops fans out to every decode flop, so it and the port gates
+  // each take the access phase from flops of their own, loaded one cycle ahead from the bus and
+  // pready. The enable is kept inverted to keep the copies apart in synthesis.
+  always_ff @(posedge clk) begin
+    respond <= apb_req.psel && !(apb_req.penable && apb_rsp.pready);
+    idle    <= !apb_req.psel || (apb_req.penable && apb_rsp.pready);
+  end
+
   // Decode the request as it arrives
   assign request_aligned = (apb_req.paddr[1:0] == 2'b00);
 
@@ -248,21 +279,44 @@ module tbx_regs
     assign region_in_range = 1'b1;
   end
 
+  assign next_strobe_fail = apb_req.pwrite && (apb_req.pstrb != 4'hF);
+  assign next_register_hit = (apb_req.paddr[APB_ADDR_BITS-1:8] == '0) && request_aligned;
+  assign next_page_hit = (apb_req.paddr[APB_ADDR_BITS-1:10] == '0)
+      && (apb_req.paddr[9] != apb_req.paddr[8]);
+  assign next_table_hit = (apb_req.paddr[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]
+      == ADDR_TABLE[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]) && request_aligned && table_in_range;
+  assign next_region_hit = apb_req.paddr[REGION_BITS] && request_aligned && region_in_range;
+
+  // Select the answering unit
+  // The hits exclude each other, and a write with partial strobes selects nothing.
+  always_comb begin
+    next_select = '0;
+    next_select[SELECT_MAIN] = next_register_hit;
+    next_select[SELECT_MON] = next_page_hit && apb_req.paddr[PAGE_SELECT_LSB+:2] == PAGE_MON;
+    next_select[SELECT_PPS] = next_page_hit && apb_req.paddr[PAGE_SELECT_LSB+:2] == PAGE_PPS;
+    next_select[SELECT_TRACK] = next_page_hit
+        && apb_req.paddr[PAGE_SELECT_LSB+:2] == PAGE_TRACK;
+    next_select[SELECT_CAPTURE] = next_page_hit
+        && apb_req.paddr[PAGE_SELECT_LSB+:2] == PAGE_CAPTURE;
+    next_select[SELECT_TABLE] = next_table_hit;
+    next_select[SELECT_REGION] = next_region_hit;
+    if (next_strobe_fail) begin
+      next_select = '0;
+    end
+  end
+
   // Capture the request and its decode outside the access phase
-  // APB4 holds it from the setup phase until pready, so the access is decoded from these flops,
-  // and the hits are taken here to keep the address decode off the read path.
+  // APB4 holds it from the setup phase until pready, so the access is decoded from these flops.
+  // The unit selects are taken here too, which leaves the read path an AND-OR of live values
+  // with flops.
   always_ff @(posedge clk) begin
-    if (!access) begin
+    if (idle) begin
       address      <= apb_req.paddr;
       write        <= apb_req.pwrite;
       wdata        <= apb_req.pwdata;
       strobe_full  <= (apb_req.pstrb == 4'hF);
-      register_hit <= (apb_req.paddr[APB_ADDR_BITS-1:8] == '0) && request_aligned;
-      page_hit     <= (apb_req.paddr[APB_ADDR_BITS-1:10] == '0)
-          && (apb_req.paddr[9] != apb_req.paddr[8]);
-      table_hit    <= (apb_req.paddr[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]
-          == ADDR_TABLE[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]) && request_aligned && table_in_range;
-      region_hit   <= apb_req.paddr[REGION_BITS] && request_aligned && region_in_range;
+      unit_select  <= next_select;
+      read_select  <= apb_req.pwrite ? '0 : next_select;
     end
   end
 
@@ -270,7 +324,6 @@ module tbx_regs
   assign table_bank = address[TABLE_BANK_BIT];
   assign table_tone = address[TABLE_TONE_LSB+:TONE_BITS];
   assign table_word = address[TABLE_WORD_BIT];
-  assign page_select = address[PAGE_SELECT_LSB+:2];
 
   // Tell the regions apart by address bit 15, both having bit 14 set
   assign region_track = address[APB_ADDR_BITS-1];
@@ -278,41 +331,22 @@ module tbx_regs
   assign region_rdata = region_track ? track_status.region_rdata : capture_status.region_rdata;
 
   // Answer the access
+  // A write with partial strobes selects no unit, and the address rule rejects it, as it rejects
+  // a region write above the second word.
   always_comb begin
-    ready       = 1'b1;
-    rdata       = '0;
-    fail        = '0;
+    ready                 = 1'b1;
     write_word0           = 1'b0;
     host_en               = 1'b0;
     host_we               = 1'b0;
     track_region_access   = 1'b0;
     capture_region_access = 1'b0;
+    fail                  = ({ERROR_BITS{unit_select[SELECT_MAIN]}} & main_rsp.fail)
+        | ({ERROR_BITS{unit_select[SELECT_MON]}} & mon_page_rsp.fail)
+        | ({ERROR_BITS{unit_select[SELECT_PPS]}} & pps_page_rsp.fail)
+        | ({ERROR_BITS{unit_select[SELECT_TRACK]}} & track_page_rsp.fail)
+        | ({ERROR_BITS{unit_select[SELECT_CAPTURE]}} & capture_page_rsp.fail);
 
-    if (write && !strobe_full) begin
-      fail[ERR_ADDRESS] = 1'b1;
-    end else if (register_hit) begin
-      rdata = main_rsp.rdata;
-      fail  = main_rsp.fail;
-    end else if (page_hit) begin
-      unique case (page_select)
-        PAGE_MON: begin
-          rdata = mon_page_rsp.rdata;
-          fail  = mon_page_rsp.fail;
-        end
-        PAGE_PPS: begin
-          rdata = pps_page_rsp.rdata;
-          fail  = pps_page_rsp.fail;
-        end
-        PAGE_TRACK: begin
-          rdata = track_page_rsp.rdata;
-          fail  = track_page_rsp.fail;
-        end
-        default: begin
-          rdata = capture_page_rsp.rdata;
-          fail  = capture_page_rsp.fail;
-        end
-      endcase
-    end else if (table_hit && write) begin
+    if (unit_select[SELECT_TABLE] && write) begin
       if (table_bank == change_rsp.active_bank || change_rsp.pending_swap) begin
         fail[ERR_TABLE] = 1'b1;
       end else if (!table_word) begin
@@ -322,37 +356,58 @@ module tbx_regs
         host_en = access && ready;
         host_we = 1'b1;
       end
-    end else if (table_hit) begin
+    end else if (unit_select[SELECT_TABLE]) begin
       ready   = change_rsp.read_done;
       host_en = access && change_rsp.read_idle && !change_rsp.bank_busy[table_bank];
-      if (table_word) begin
-        rdata[AMP_BITS-1:0] = change_rsp.read_entry[2*PHASE_BITS+:AMP_BITS];
-        rdata[WORD1_ENABLE] = change_rsp.read_entry[ENTRY_BITS-1];
-      end else begin
-        rdata = change_rsp.read_entry[APB_DATA_BITS-1:0];
-      end
-    end else if (region_hit && write && address[REGION_WORD_LSB+1]) begin
-      fail[ERR_ADDRESS] = 1'b1;
-    end else if (region_hit) begin
+    end else if (unit_select[SELECT_REGION] && !address_miss) begin
       ready                 = region_done;
       track_region_access   = access && region_track;
       capture_region_access = access && !region_track;
-      rdata                 = region_rdata;
+    end
+
+    fail[ERR_ADDRESS] = address_fail;
+  end
+
+  // Apply the address rule of the selected unit
+  assign address_miss = (unit_select == '0)
+      || (unit_select[SELECT_REGION] && write && address[REGION_WORD_LSB+1]);
+
+  assign address_fail = address_miss
+      || (unit_select[SELECT_MAIN] && main_rsp.fail[ERR_ADDRESS])
+      || (unit_select[SELECT_MON] && mon_page_rsp.fail[ERR_ADDRESS])
+      || (unit_select[SELECT_PPS] && pps_page_rsp.fail[ERR_ADDRESS])
+      || (unit_select[SELECT_TRACK] && track_page_rsp.fail[ERR_ADDRESS])
+      || (unit_select[SELECT_CAPTURE] && capture_page_rsp.fail[ERR_ADDRESS]);
+
+  // Combine the read data of the selected unit
+  always_comb begin
+    table_rdata = '0;
+    if (table_word) begin
+      table_rdata[AMP_BITS-1:0] = change_rsp.read_entry[2*PHASE_BITS+:AMP_BITS];
+      table_rdata[WORD1_ENABLE] = change_rsp.read_entry[ENTRY_BITS-1];
     end else begin
-      fail[ERR_ADDRESS] = 1'b1;
+      table_rdata = change_rsp.read_entry[APB_DATA_BITS-1:0];
     end
   end
+
+  assign rdata = ({APB_DATA_BITS{read_select[SELECT_MAIN]}} & main_rsp.rdata)
+      | ({APB_DATA_BITS{read_select[SELECT_MON]}} & mon_page_rsp.rdata)
+      | ({APB_DATA_BITS{read_select[SELECT_PPS]}} & pps_page_rsp.rdata)
+      | ({APB_DATA_BITS{read_select[SELECT_TRACK]}} & track_page_rsp.rdata)
+      | ({APB_DATA_BITS{read_select[SELECT_CAPTURE]}} & capture_page_rsp.rdata)
+      | ({APB_DATA_BITS{read_select[SELECT_TABLE]}} & table_rdata)
+      | ({APB_DATA_BITS{read_select[SELECT_REGION]}} & region_rdata);
 
   // Hold pready low through the synchronized reset
   // Every flop is in reset then anyway, so only the port needs the gate.
   assign complete = access && ready;
 
-  assign apb_rsp.pready = complete && rst_n;
-  assign apb_rsp.pslverr = complete && rst_n && (fail != '0);
+  assign apb_rsp.pready = respond && ready && rst_n;
+  assign apb_rsp.pslverr = respond && ready && rst_n && (fail != '0);
 
   // Gate the read data by the address rule alone
   // No other rule rejects a read, and the other error bits are decoded from the write data.
-  assign apb_rsp.prdata = (complete && rst_n && !write && !fail[ERR_ADDRESS]) ? rdata : '0;
+  assign apb_rsp.prdata = (respond && ready && rst_n && !write && !address_fail) ? rdata : '0;
 
   // Update the error bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -382,7 +437,9 @@ module tbx_regs
     main_req.write      = write;
     main_req.offset     = address[MAIN_OFFSET_BITS-1:0];
     main_req.wdata      = wdata;
-    main_req.access     = access && register_hit && (strobe_full || !write);
+    main_req.access     = access && unit_select[SELECT_MAIN];
+    main_req.load       = idle;
+    main_req.next_offset = apb_req.paddr[MAIN_OFFSET_BITS-1:0];
     mon_page_req        = '0;
     mon_page_req.write  = write;
     mon_page_req.offset = address[PAGE_OFFSET_BITS-1:0];
@@ -390,12 +447,10 @@ module tbx_regs
     pps_page_req        = mon_page_req;
     track_page_req      = mon_page_req;
     capture_page_req    = mon_page_req;
-    mon_page_req.access = access && page_hit && (strobe_full || !write) && page_select == PAGE_MON;
-    pps_page_req.access = access && page_hit && (strobe_full || !write) && page_select == PAGE_PPS;
-    track_page_req.access = access && page_hit && (strobe_full || !write)
-        && page_select == PAGE_TRACK;
-    capture_page_req.access = access && page_hit && (strobe_full || !write)
-        && page_select == PAGE_CAPTURE;
+    mon_page_req.access = access && unit_select[SELECT_MON];
+    pps_page_req.access = access && unit_select[SELECT_PPS];
+    track_page_req.access = access && unit_select[SELECT_TRACK];
+    capture_page_req.access = access && unit_select[SELECT_CAPTURE];
   end
 
   tbx_main_regs #(
@@ -600,8 +655,22 @@ module tbx_regs
   else $error("tbx_regs: read rejected by a rule other than the address rule");
 
   a_register_no_wait :
-  assert property (@(posedge clk) disable iff (checks_off) (access && register_hit) |-> ready)
+  assert property (@(posedge clk) disable iff (checks_off)
+      (access && unit_select[SELECT_CAPTURE:SELECT_MAIN] != '0) |-> ready)
   else $error("tbx_regs: register access waited");
+
+  a_respond_copy :
+  assert property (@(posedge clk) disable iff (checks_off) respond == access && idle == !access)
+  else $error("tbx_regs: copy of the access phase differs");
+
+  a_select_one :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(unit_select))
+  else $error("tbx_regs: access selected two units");
+
+  a_select_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      access |-> read_select == (write ? '0 : unit_select))
+  else $error("tbx_regs: read select differs from the unit select");
 `endif
 
 endmodule

@@ -369,6 +369,11 @@ module tbx_regs_formal
 `elsif CHECK_REJECTED
       p_rejected_keeps_state : assert (!check_state || now == previous);
       p_rejected_keeps_counters : assert (!check_state || counter_kept == '1);
+      p_access_copies : assert (dut.respond == dut.access && dut.idle == !dut.access);
+      p_unit_select_one : assert (!dut.access
+          || (dut.unit_select & (dut.unit_select - 1'b1)) == '0);
+      p_word_select_one : assert (!dut.access || (dut.u_main.word_select != '0
+          && (dut.u_main.word_select & (dut.u_main.word_select - 1'b1)) == '0));
 `else
       p_rejected_no_command : assert (!rejected_write || !(time_req.start || time_req.stop
           || track_ctl.cancel || time_req.change_cancel));
