@@ -1299,6 +1299,17 @@ They added M307 to M309. No row left the table in either follow.
 
 The event store then took its drain start from the capture unit rather than from a gate in the top level, and the capture unit's connections in ``tbx_top`` were realigned. The lines of M298 (the drain start gate) and M299 (a realigned connection) are gone, so both rows left the table. ``tbx_top`` then has no drawable control line, and its third datapath row was drawn again, as M310, with ``--operators second --kind datapath --count 1 top=case-capture_track_rest:rtl/tbx_top.sv`` and the same seed and revision.
 
+Last, the register file came to decode its unit selects and the main page's word select in the setup cycle, which rewrote most of the address decode of ``tbx_regs`` and ``tbx_main_regs``. Fourteen rows left the table because their lines are gone: M05, M07, M47, M48, M131, M132, M133, M136 and M197 in ``tbx_main_regs``, and M25, M139, M140, M198 and M266 in ``tbx_regs``. ``tbx_main_regs`` is then a changed file, and the new decode gives ``tbx_regs`` control lines that the first list reaches, so both files were drawn again with ``unit-regs`` as the test, which added M311 to M319:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 3 regs=unit-regs:rtl/tbx_main_regs.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 3 regs=unit-regs:rtl/tbx_main_regs.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind control --count 2 regs=unit-regs:rtl/tbx_regs.sv
+   python3 scripts/draw_mutants.py --since cd055d8 --seed tabuaeran --kind datapath --count 1 regs=unit-regs:rtl/tbx_regs.sv
+
+The 94 rows whose test is ``unit-regs``, M311 to M319 among them, were then run again on the new register file (``scripts/run_mutants.py --only``) in 246 s: 83 were caught and the other 11 are proved rows, which the run lists as proved. The proofs themselves were not run again on the new register file.
+
 .. list-table:: Rows of the files changed since release 1.1
    :header-rows: 1
 
@@ -1334,6 +1345,10 @@ The event store then took its drain start from the capture unit rather than from
      - 3
      - 3
      - 6
+   * - ``tbx_main_regs``
+     - 3
+     - 3
+     - 9
    * - ``tbx_pkg``
      - 0
      - 4
@@ -1359,9 +1374,9 @@ The event store then took its drain start from the capture unit rather than from
      - 1
      - 12
    * - ``tbx_regs``
-     - 1
      - 3
-     - 11
+     - 3
+     - 9
    * - ``tbx_result_buf``
      - 0
      - 2
@@ -1387,16 +1402,15 @@ The event store then took its drain start from the capture unit rather than from
      - 3
      - 11
 
-``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. The two hand rows count among the control rows of ``tbx_track_tone``. The table now holds 255 faults.
+``tbx_pkt_fifo`` is new, so every line counts as changed, and the rows that followed the frame store out of ``tbx_pkt`` count too. The two hand rows count among the control rows of ``tbx_track_tone``. The table now holds 250 faults.
 
-Twelve files stay short of three rows of a kind on their changed lines, because they have fewer drawable changed lines of that kind or because faults on those lines did not compile. The counts below are the changed lines that either operator list reaches, by the drawer's keyword rule:
+Eleven files stay short of three rows of a kind on their changed lines, because they have fewer drawable changed lines of that kind or because faults on those lines did not compile. The counts below are the changed lines that either operator list reaches, by the drawer's keyword rule:
 
 * ``tbx_adcfe`` has no changed line left, as its only change since release 1.1 removes the clip test.
 * ``tbx_change``, ``tbx_demod``, ``tbx_pkg``, ``tbx_time`` and ``tbx_top`` have no drawable control line (8, 5, 19, 3 and 19 drawable datapath lines).
 * ``tbx_csum`` has 1 drawable changed line, a datapath line, and no control line.
 * ``tbx_counters`` has 3 drawable datapath lines, and the faults on two of them (M286, M287) did not compile.
 * ``tbx_qmon`` has 2 drawable control lines and 1 datapath line, and ``tbx_result_buf`` 2 datapath lines and no control line.
-* ``tbx_regs`` has 3 drawable control lines. The faults on the two that the first list reaches (M263, M264) did not compile, so its one control row (M290) comes from the second list.
 * ``tbx_settings`` has 2 drawable control lines.
 
 Of the 73 capture rows, 65 are caught by their unit testbench. M229 is caught only by the event store's own assertion that the header counts settle by t_r, because the flag that it changes feeds nothing else. Eight are proved equivalent as described below. Three survived their testbenches at first, and each got the stimulus that catches it:
@@ -1420,7 +1434,7 @@ Of the 15 rows drawn or added since (M293 to M309 less the two refused), 13 were
    * - Outcome
      - Faults
    * - caught by its test
-     - 222
+     - 217
    * - proved equivalent to the design (``scripts/prove_mutant.py``), by eqy or by a SymbiYosys miter
      - 31 (M04, M34, M45, M68, M94, M62, M92, M50, M84, M103, M106, M85, M52, M105, M115, M119, M175, M176, M163, M164, M156, M201, M227, M228, M231, M234, M236, M237, M239, M272, M304)
    * - waived, with the reason in ``dv/mutants/waivers.txt``
