@@ -242,7 +242,7 @@ Photon-pulse capture changed the architecture, so its plan was reviewed in the s
      - N = 1,024 in BOTH mode. The sink stalls for about 2,000 cycles, so the event frame of window k - 1 starts only 7 cycles before the drain of window k + 1, which reused its bank. The frame was read at one beat a cycle while the new drain wrote two events a cycle into the same bank, passed the reader, and the rest of the frame carried the events of window k + 1 under a CRC that checked.
      - high
      - Three event banks (filling, waiting, being read), so a started frame is never in the bank being filled. A drain start that finds no free bank drops the oldest event frame that has not started, and the drop is counted.
-     - ``case-capture_stall_drops`` (BOTH and EVENTS, many events a window, ready low for one to three window periods at several phases), ``unit-event``
+     - ``case-capture_stall_drops`` (BOTH and EVENTS, many events a window, ready low for one to three window periods at several phases), ``case-capture_epoch_events_dropped`` (every frame of one epoch dropped), ``unit-event``, and the event store proof of ``make formal`` (every kept event sent once in its own window's frame, the drop rule)
    * - P2
      - The loop's use of a record waits for its trigger test, so the plan lengthened the loop's pipeline and with it t_r. With N = 1,024 and D = 184 a move that had landed at s + 2N would land at s + 3N, and the region's wait bound would grow, even with capture off.
      - medium
@@ -257,7 +257,7 @@ Photon-pulse capture changed the architecture, so its plan was reviewed in the s
      - BOTH mode with the monitor at k = 5 and substitution on. A pulse of 40 sigma stays above 5 sigma for 5 windows, so it was flagged as glitches and replaced by the mean in the window frames. A pulse flagged for 8 windows restarted the tone on its tail.
      - medium
      - The pulse bit travels with the record to the monitor, which treats a pulse record as a retune record: no update, no glitch decision, no substitution, and the tone is re-seeded afterwards.
-     - ``case-capture_both_monitor`` (k = 5 with substitution, pulses on several tones, window frames and glitch counts as the model gives), ``unit-qmon``
+     - ``case-capture_both_monitor`` (k = 5 with substitution, pulses on several tones, window frames and glitch counts as the model gives, and the case is refused unless the model without the monitor's pulse gate predicts glitch flags or substitutions on pulse records), ``unit-qmon``
    * - P5
      - The plan widened ``paddr`` to 17 bits for the per-tone capture region, which changed the ports of the top level, although 0x4000 to 0x7FFF are unmapped in release 1.1.
      - low
