@@ -65,6 +65,14 @@ gold-nomatch capture_page_req*
 gate-nomatch capture_page_req*
 gold-nomatch u_capture_regs.req*
 gate-nomatch u_capture_regs.req*
+gold-nomatch unit_select*
+gate-nomatch unit_select*
+gold-nomatch read_select*
+gate-nomatch read_select*
+gold-nomatch respond
+gate-nomatch respond
+gold-nomatch idle
+gate-nomatch idle
 
 # Leave the doubled remainders of the staging divider unmatched. Two of them can merge in one copy
 # and not in the other, and partitioning then stops on a gold bit with two matches.
