@@ -622,7 +622,7 @@ The worst setup path of the routed ``tbx_track`` runs from the port ``ctl`` to t
 Capture design
 ~~~~~~~~~~~~~~
 
-Photon-pulse capture changed ``tbx_demod``, ``tbx_time``, ``tbx_track``, ``tbx_qmon``, ``tbx_pkt``, ``tbx_regs`` and ``tbx_top`` and added ``tbx_pulse`` and ``tbx_event``, which synthesis keeps whole and the layout takes as units of their own, so 14 units are laid out. At 64 tones every array of the two new units is 4,096 bits or smaller and is held in registers, so neither unit has a macro. The layout settings are those of release 1.1. Synthesis ran on a copy of the tree whose RTL is that of commit ``d06bbb9``, and the layout summary, the joined timing, the equivalence checks and the gate-level runs on a copy of commit ``04e0858``, which holds the same RTL and the flow changes of this section: the two new units among the kept units of synthesis and in ``PNR_UNITS``, the capture case in ``GATE_CASES``, and the top module's own gate in the layout summary and the joined timing.
+Photon-pulse capture changed ``tbx_demod``, ``tbx_time``, ``tbx_track``, ``tbx_qmon``, ``tbx_pkt``, ``tbx_regs`` and ``tbx_top`` and added ``tbx_pulse`` and ``tbx_event``, which synthesis keeps whole and the layout takes as units of their own, so 14 units are laid out. At 64 tones every array of the two new units is 4,096 bits or smaller and is held in registers, so neither unit has a macro. The layout settings are those of release 1.1. The final RTL followed these runs and is treated in the next section. Synthesis ran on a copy of the tree whose RTL is that of commit ``d06bbb9``, and the layout summary, the joined timing, the equivalence checks and the gate-level runs on a copy of commit ``04e0858``, which holds the same RTL and the flow changes of this section: the two new units among the kept units of synthesis and in ``PNR_UNITS``, the capture case in ``GATE_CASES``, and the top module's own gate in the layout summary and the joined timing.
 
 Synthesis, measured by ``make synth-small`` and ``make synth-product`` on ``d06bbb9``:
 
@@ -920,6 +920,227 @@ Run time of this run, with ``FLOW_THREADS=3`` unless the table says otherwise, o
 
 The layout runs took about 50 minutes of wall time in all, in five rounds of two at a time. Six of the 20 unit runs repeated a unit: ``tbx_csum``, ``tbx_adcfe`` and ``tbx_regs`` once the RTL was final, and ``tbx_demod``, ``tbx_pulse`` and ``tbx_regs`` after the register in ``tbx_pulse``. The equivalence checks ran one at a time, with nothing but the gate-level runs of this flow beside them.
 
+Capture design, final RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two RTL changes followed the runs above. Commit ``7d47fbe`` takes the drain start of ``tbx_event`` from ``tbx_pulse``, so the top module holds no gate of its own, and ``91e5e24`` decodes the register file's unit selects and the main page's word select in the setup cycle. The flow was rerun on a copy of commit ``91e5e24``, whose RTL is the final RTL of the capture design: both syntheses, the layout of every unit whose netlist changed, the joined timing, both equivalence checks and both gate-level runs.
+
+Synthesis, measured by ``make synth-small`` and ``make synth-product`` on ``91e5e24``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um²)
+     - Setup slack, report
+     - Setup slack, layout estimate
+   * - 64 tones
+     - 490,308
+     - 129,523
+     - 79,762.5
+     - +71.4 ps
+     - +49 ps
+   * - 1,024 tones
+     - 1,794,589
+     - 441,579
+     - 366,599.0
+     - +86.7 ps
+     - +4 ps
+
+Both builds meet the clock. At 64 tones the worst path runs inside ``tbx_pulse_tone``, from ``u_pulse/g_lane[1].u_tone.baseline_q[10][0]`` to ``moved_11[31]``, and the worst read path of the register file, from ``u_regs/address[2]`` to ``prdata[14]``, has 83.4 ps. At 1,024 tones the worst path runs inside the quality monitor, from ``u_qmon.g_part[1].var_q[6][2]`` to ``update_low_7[25]``.
+
+The new RTL changed the netlists of 11 units against those laid out above, compared module by module with the netlist of each unit's layout. Only ``tbx_reset_sync``, ``tbx_csum`` and ``tbx_event`` kept theirs (``tbx_event`` had been laid out again from the netlist of ``7d47fbe``, whose module is the same), so the other 11 were laid out again by ``make pnr-<unit>``. Layout, measured by ``make pnr-<unit>`` and ``make pnr-summary`` on ``91e5e24``, with slacks in picoseconds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Nets routed
+     - Router DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``tbx_reset_sync``
+     - 128
+     - 0
+     - 11 of 11
+     - 0
+     - 1,425.4
+     - 83.8
+     - 1,504.9
+     - 11.4
+   * - ``tbx_qmon``
+     - 42,250
+     - 10
+     - 42,469 of 42,469
+     - 0
+     - 414.1
+     - 62.8
+     - 1,090.8
+     - 3.8
+   * - ``tbx_time``
+     - 8,020
+     - 0
+     - 7,932 of 7,932
+     - 0
+     - 363.8
+     - 50.2
+     - 881.9
+     - 6.4
+   * - ``tbx_csum``
+     - 18,037
+     - 0
+     - 18,948 of 18,948
+     - 0
+     - 753.8
+     - 69.3
+     - 1,194.2
+     - 4.4
+   * - ``tbx_adcfe``
+     - 19,782
+     - 0
+     - 21,204 of 21,204
+     - 0
+     - 414.3
+     - 60.4
+     - 1,287.7
+     - 5.3
+   * - ``tbx_regs``
+     - 46,996
+     - 0
+     - 46,179 of 46,179
+     - 0
+     - 95.4
+     - 68.5
+     - 561.7
+     - 4.9
+   * - ``tbx_pkt``
+     - 45,149
+     - 0
+     - 44,216 of 44,216
+     - 0
+     - 471.2
+     - 71.6
+     - 733.7
+     - 7.0
+   * - ``tbx_tone``
+     - 72,166
+     - 2
+     - 71,953 of 71,953
+     - 0
+     - 824.0
+     - 64.6
+     - 1,234.6
+     - 5.4
+   * - ``tbx_demod``
+     - 101,589
+     - 8
+     - 104,122 of 104,122
+     - 0
+     - 137.4
+     - 62.3
+     - 604.9
+     - 1.9
+   * - ``tbx_track``
+     - 58,259
+     - 0
+     - 57,310 of 57,310
+     - 0
+     - 482.0
+     - 68.5
+     - 749.4
+     - 3.4
+   * - ``tbx_pulse``
+     - 60,511
+     - 0
+     - 58,854 of 58,854
+     - 0
+     - 51.6
+     - 68.4
+     - 698.4
+     - 5.5
+   * - ``tbx_event``
+     - 48,561
+     - 0
+     - 47,135 of 47,135
+     - 0
+     - 701.4
+     - 70.6
+     - 1,176.4
+     - 5.3
+   * - ``tbx_anly``
+     - 117,855
+     - 0
+     - 134,376 of 134,376
+     - 0
+     - 41.2
+     - 65.9
+     - 855.1
+     - 3.7
+   * - ``tbx_synth``
+     - 144,953
+     - 0
+     - 158,789 of 158,789
+     - 0
+     - 298.4
+     - 76.5
+     - 682.2
+     - 19.2
+
+Every unit is fully routed with no router DRC violation and meets setup and hold at both corners. The thinnest hold slack is 1.9 ps at BC in ``tbx_demod``. The 11 layouts took 0.4 to 2.2 minutes each by their stage logs, two at a time, on a machine at a load average of about 6.
+
+Joined timing, measured by ``make pnr-joined`` on ``91e5e24``, on the layouts above. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - Across a unit border
+     - −297.3 (missed)
+     - 87.2
+     - 970.0
+     - 26.6
+   * - Between two units' registers
+     - −297.3 (missed)
+     - 268.4
+     - 978.4
+     - 91.5
+   * - All paths
+     - −297.3 (missed)
+     - 35.6
+     - 970.0
+     - −2.9 (missed)
+
+``make pnr-joined`` fails on the final RTL, at two places. At WC setup misses by 297.3 ps on the loop that was the worst path of the runs above (15.8 ps there): from ``u_demod/bank_state[1][1]`` out of ``tbx_demod`` as ``frame_hdr[142]``, through ``tbx_pkt``, which forms ``frame_take`` from it without a register, and back into ``u_demod/u_result_buf.hdr[39]``. ``tbx_pkt`` takes 478.6 ps of it and hold buffers inside ``tbx_demod`` 1,079.5 ps, against 797.8 ps on the layout above. At BC hold misses by 2.9 ps inside ``u_synth``, from ``u_fft16.a_im[1][1][16]`` to ``u_fft16.g_twiddle[1].g_point[1].g_multiply.high_ii[19]``, although the unit's own layout meets hold at BC by 19.2 ps with its 30 ps margin. The cause of that loss was not looked into. Neither miss was repaired: the setup miss needs a change of that handshake in the RTL, and the hold miss a larger hold margin of ``tbx_synth`` or a change of the joined timing. The gate in the top module is gone, so the layout summary lists none.
+
+Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-routed`` on ``91e5e24``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+     - Wall time
+   * - Synthesized, 64 tones
+     - Equivalent (exit 0), 20 macros compared at their pins
+     - 7.1 min (9.0 GB)
+   * - Routed, 64 tones
+     - Equivalent (exit 0), 20 macros compared at their pins
+     - 6.6 min (8.9 GB)
+
+Gate-level runs, measured by ``make gate-sim`` (2.7 min) and ``make gate-sim-routed`` (1.8 min) on ``91e5e24`` with ``FLOW_THREADS=2``: every case passes on both netlists with the same results as on the layouts above. ``loopback_basic`` matched 11 frames, ``track_mode_cycle`` 17 frames (12 in record format 1) and ``capture_events_single`` 19 event frames with 6 events, with 0 DAC words that differ from the model and 0 cycles with an unknown control output in each run.
+
+The joined timing, the routed equivalence check and the routed gate-level runs read the routed netlist of these layouts, which holds routed units that meet their own targets but that joined miss the setup and hold targets above.
+
 Caveats
 -------
 
@@ -927,9 +1148,10 @@ Caveats
 * Hold in the joined timing is thin. On the tracked design the worst path of all has 0.7 ps at BC inside ``u_demod``, whose hold is repaired to 0 ps (1.2 ps inside ``u_anly`` on release 1.0). A change in any unit can bring back a joined hold miss of the kind seen on ``a0be833``.
 * The reference of the RTL holds x in a memory read and in a constant. The equivalence check takes such an x as a value that can be anything, as synthesis does.
 * Glitches on the clears are not checked by the equivalence runs, because the control rule is off.
-* The 64-tone synthesis of the capture design misses the clock in its timing report by 12.0 ps on the register file's read select (Capture design). Its read paths moved by about 90 ps with a one-register change in another unit, so the report's margin on them says little about the next change. Trial syntheses of the same RTL with two other seeds, outside the flow, missed the clock by far more, on the same read select and on a path from ``u_time/cs_first`` into the sweep's offset in ``u_regs``.
-* The worst joined setup path of the capture design has 15.8 ps at WC. It leaves and re-enters ``u_demod`` through ``u_pkt``, and hold buffers of ``u_demod`` take 797.8 ps of it. A path that passes through a unit from port to port is budgeted at each unit's ports, not as a whole, so only the joined timing sees it.
-* The gate in the top module of the 64-tone netlist has no layout, and the joined timing times it without wires.
+* ``make pnr-joined`` fails on the final RTL of the capture design, by 297.3 ps of setup at WC on the handshake loop from ``tbx_demod`` through ``tbx_pkt`` and back, and by 2.9 ps of hold at BC inside ``tbx_synth`` (Capture design, final RTL). Neither miss is repaired.
+* The 64-tone synthesis of ``d06bbb9`` missed the clock in its timing report by 12.0 ps on the register file's read select (Capture design), and ``91e5e24`` meets it by 71.4 ps. Its read paths moved by about 90 ps with a one-register change in another unit, so the report's margin on them says little about the next change. Trial syntheses of the same RTL with two other seeds, outside the flow, missed the clock by far more, on the same read select and on a path from ``u_time/cs_first`` into the sweep's offset in ``u_regs``.
+* On the layouts of ``d06bbb9`` the worst joined setup path had 15.8 ps at WC, and on those of ``91e5e24`` it misses. It leaves and re-enters ``u_demod`` through ``u_pkt``, and hold buffers of ``u_demod`` take 797.8 ps of it. A path that passes through a unit from port to port is budgeted at each unit's ports, not as a whole, so only the joined timing sees it.
+* On ``d06bbb9`` the gate in the top module of the 64-tone netlist had no layout, and the joined timing timed it without wires. ``7d47fbe`` removed it.
 
 Not run
 -------
