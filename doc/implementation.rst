@@ -1149,7 +1149,7 @@ Caveats
 * The reference of the RTL holds x in a memory read and in a constant. The equivalence check takes such an x as a value that can be anything, as synthesis does.
 * Glitches on the clears are not checked by the equivalence runs, because the control rule is off.
 * ``make pnr-joined`` fails on the final RTL of the capture design, by 297.3 ps of setup at WC on the handshake loop from ``tbx_demod`` through ``tbx_pkt`` and back, and by 2.9 ps of hold at BC inside ``tbx_synth`` (Capture design, final RTL). Neither miss is repaired.
-* The 64-tone synthesis of ``d06bbb9`` missed the clock in its timing report by 12.0 ps on the register file's read select (Capture design), and ``91e5e24`` meets it by 71.4 ps. Its read paths moved by about 90 ps with a one-register change in another unit, so the report's margin on them says little about the next change. Trial syntheses of the same RTL with two other seeds, outside the flow, missed the clock by far more, on the same read select and on a path from ``u_time/cs_first`` into the sweep's offset in ``u_regs``.
+* The 64-tone synthesis of ``d06bbb9`` missed the clock in its timing report by 12.0 ps on the register file's read select (Capture design), and ``91e5e24`` meets it by 71.4 ps. Its read paths moved by about 90 ps with a one-register change in another unit, so the report's margin on them says little about the next change. Trial syntheses with two other seeds, outside the flow (a copy of the synthesis script with the seed set), missed the clock on ``d06bbb9`` by 221.4 ps (seed 1, ``u_time/cs_first`` to the sweep's offset in ``u_regs``) and 87.2 ps (seed 2, ``u_regs/address[4]`` to ``prdata[15]``), and on ``91e5e24`` by 15.9 ps (seed 1, ``u_time/cs_first`` to ``u_regs/u_change.pending``) and 20.0 ps (seed 2, ``u_time/cs_first`` to ``u_regs/u_change.n_pending[1]``). On ``91e5e24`` no read path is among the worst at any of the three seeds, so the remaining seed spread lies in the change control.
 * On the layouts of ``d06bbb9`` the worst joined setup path had 15.8 ps at WC, and on those of ``91e5e24`` it misses. It leaves and re-enters ``u_demod`` through ``u_pkt``, and hold buffers of ``u_demod`` take 797.8 ps of it. A path that passes through a unit from port to port is budgeted at each unit's ports, not as a whole, so only the joined timing sees it.
 * On ``d06bbb9`` the gate in the top module of the 64-tone netlist had no layout, and the joined timing timed it without wires. ``7d47fbe`` removed it.
 
