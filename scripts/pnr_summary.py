@@ -115,30 +115,21 @@ def run_time(logs):
 
 
 def top_units(netlist):
-    """Modules that tbx_top instantiates in a gate netlist, and its own library cells."""
+    """Modules that tbx_top instantiates in a gate netlist."""
     if not netlist.is_file():
         raise ReportError(f"missing netlist {netlist}")
-    modules = set()
-    instances = []
-    inside = complete = False
+    units = set()
+    inside = False
     for line in netlist.read_text().splitlines():
-        if line.startswith("module "):
-            modules.add(line.split()[1].split("(")[0])
         if line.startswith("module tbx_top("):
             inside = True
         elif inside and line.startswith("endmodule"):
-            inside, complete = False, True
+            return units
         elif inside:
             match = INSTANCE.match(line)
             if match:
-                instances.append(match.groups())
-    if not complete:
-        raise ReportError(f"{netlist}: no complete module tbx_top")
-
-    # A cell type that the netlist does not define is a library cell of the top's glue logic
-    units = {kind for kind, _ in instances if kind in modules}
-    cells = sorted(f"{name} ({kind})" for kind, name in instances if kind not in modules)
-    return units, cells
+                units.add(match.group(1))
+    raise ReportError(f"{netlist}: no complete module tbx_top")
 
 
 def summarize(work, unit):
@@ -190,13 +181,10 @@ def main():
     problems = []
     if args.netlist:
         try:
-            used, cells = top_units(args.netlist)
+            used = top_units(args.netlist)
         except ReportError as error:
             problems.append(str(error))
         else:
-            if cells:
-                print(f"pnr-summary: tbx_top holds {len(cells)} library cells outside the units, "
-                      f"timed only by the joined run: {', '.join(cells)}")
             for unit in sorted(used - set(args.units)):
                 problems.append(f"{unit}: instantiated by tbx_top but not in the unit list")
             for unit in sorted(set(args.units) - used):

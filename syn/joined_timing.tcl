@@ -20,15 +20,10 @@ read_verilog $::env(JOINED_NETLIST)
 link_design -hier tbx_top
 puts "joined: tbx_top linked"
 
-# Check that every instance of the top is a routed unit or a library cell, and every unit is used
-# The top's own cells have no layout, so they are timed like the nets between units, without wires.
+# Check that every instance of the top is a routed unit, and every unit is used
 set instances {}
 foreach cell [get_cells *] {
   set unit [get_property $cell ref_name]
-  if {![get_property $cell is_hierarchical]} {
-    puts "joined: top-level cell [get_full_name $cell] ($unit), timed without wires"
-    continue
-  }
   if {[lsearch -exact $units $unit] < 0} {
     puts "joined: ERROR instance [get_full_name $cell] of $unit is not a routed unit"
     exit 1
