@@ -36,7 +36,7 @@ You can run the whole flow unattended with ``make synth-small pnr pnr-summary pn
 
 * ``make synth`` fails when the timing report of a build has a negative worst slack or none.
 * ``make pnr`` fails when the layout of a unit ends with an error or stops before its final netlist, parasitics and reports are written, and then runs ``make pnr-summary``.
-* ``make pnr-summary`` and ``make pnr-joined`` fail when a report or one of its sections is missing, when a line that they look for cannot be read, and when a target is missed (an unrouted net, a router DRC violation or negative slack). ``make pnr-summary`` also fails when the list of units ``PNR_UNITS`` differs from the modules that ``tbx_top`` instantiates in the 64-tone netlist. It lists the library cells of ``tbx_top`` itself, which no unit holds and only the joined timing times.
+* ``make pnr-summary`` and ``make pnr-joined`` fail when a report or one of its sections is missing, when a line that they look for cannot be read, and when a target is missed (an unrouted net, a router DRC violation or negative slack). ``make pnr-summary`` also fails when the list of units ``PNR_UNITS`` differs from the modules that ``tbx_top`` instantiates in the 64-tone netlist. Both also fail when ``tbx_top`` holds a cell of its own rather than a routed unit, because no layout would hold it.
 * ``make equivalence`` fails on any verdict but equivalent, including a check that runs out of time.
 * ``make gate-sim`` runs every case of ``GATE_CASES`` and fails if any case ends without its pass line or with a cycle in which a control output is unknown.
 
@@ -1120,7 +1120,7 @@ Joined timing, measured by ``make pnr-joined`` on ``91e5e24``, on the layouts ab
      - 970.0
      - −2.9 (missed)
 
-``make pnr-joined`` fails on the final RTL, at two places. At WC setup misses by 297.3 ps on the loop that was the worst path of the runs above (15.8 ps there): from ``u_demod/bank_state[1][1]`` out of ``tbx_demod`` as ``frame_hdr[142]``, through ``tbx_pkt``, which forms ``frame_take`` from it without a register, and back into ``u_demod/u_result_buf.hdr[39]``. ``tbx_pkt`` takes 478.6 ps of it and hold buffers inside ``tbx_demod`` 1,079.5 ps, against 797.8 ps on the layout above. At BC hold misses by 2.9 ps inside ``u_synth``, from ``u_fft16.a_im[1][1][16]`` to ``u_fft16.g_twiddle[1].g_point[1].g_multiply.high_ii[19]``, although the unit's own layout meets hold at BC by 19.2 ps with its 30 ps margin. The cause of that loss was not looked into. Neither miss was repaired: the setup miss needs a change of that handshake in the RTL, and the hold miss a larger hold margin of ``tbx_synth`` or a change of the joined timing. The gate in the top module is gone, so the layout summary lists none.
+``make pnr-joined`` fails on the final RTL, at two places. At WC setup misses by 297.3 ps on the loop that was the worst path of the runs above (15.8 ps there): from ``u_demod/bank_state[1][1]`` out of ``tbx_demod`` as ``frame_hdr[142]``, through ``tbx_pkt``, which forms ``frame_take`` from it without a register, and back into ``u_demod/u_result_buf.hdr[39]``. ``tbx_pkt`` takes 478.6 ps of it and hold buffers inside ``tbx_demod`` 1,079.5 ps, against 797.8 ps on the layout above. At BC hold misses by 2.9 ps inside ``u_synth``, from ``u_fft16.a_im[1][1][16]`` to ``u_fft16.g_twiddle[1].g_point[1].g_multiply.high_ii[19]``, although the unit's own layout meets hold at BC by 19.2 ps with its 30 ps margin. The cause of that loss was not looked into. Neither miss was repaired: the setup miss needs a change of that handshake in the RTL, and the hold miss a larger hold margin of ``tbx_synth`` or a change of the joined timing. The gate in the top module is gone, and the layout summary and the joined timing again stop on any such cell. Both were rerun after that change on the same layouts and gave the figures above.
 
 Equivalence, measured by ``make equivalence-synth`` and then ``make equivalence-routed`` on ``91e5e24``:
 
