@@ -1442,19 +1442,252 @@ Of the 15 rows drawn or added since (M293 to M309 less the two refused), 13 were
    * - survived
      - 0
 
-``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, ``PROOF_JOBS`` at a time (3 by default) with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. On release 1.1 (commit ``b23c0ec``, whose RTL, macro models, table and proof configurations are those of the release) it proved all 24 in 80 minutes, three at a time on a machine shared with other jobs. The longest were M52 (42 minutes), M85 (34), M84 (28) and M105 (23). M04 is proved on the package's clamp function alone, for every argument, since both the front end and the analysis bank call it, and it takes seconds. The run takes too long for CI, so it runs before a release. Its last result is in the README's mutant row. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
+``make mutant-proofs`` reruns every proof that ``dv/mutants/equivalent.txt`` records, ``PROOF_JOBS`` at a time (3 by default) with an hour's limit each, and fails on a proof that does not finish, does not hold or whose line is gone. A proof can take several GB, so set ``PROOF_JOBS=2`` on a machine that also runs synthesis or other proofs. The run takes too long for CI, so it runs before a release. Its last result is in the README's mutant row. On release 1.1 (commit ``b23c0ec``, whose RTL, macro models, table and proof configurations are those of the release) it proved all 24 in 80 minutes, three at a time on a machine shared with other jobs. The longest were M52 (42 minutes), M85 (34), M84 (28) and M105 (23).
+
+M04 is proved on the package's clamp function alone, for every argument, since the front end, the analysis bank and the channel sums all call it, and it takes seconds. M45 changes the reset value of a flag that only matters once a sweep has started, and GO sets it. The partitions of eqy match that flag between the copies and cannot prove it, so M45 is proved by k-induction on a miter of the sweep sequencer and its mutant, whose invariant holds every register of the two copies equal but the flag, and the flag equal once a sweep runs. The same miter fails at its second step on a copy in which GO no longer sets the flag. M10 changes a reset value that copies zero parameters onto zero parameters, and M22 runs a loop one index past its arrays, whose assignments SystemVerilog discards. The tool did not finish on either unit, so both stay waived.
 
 The survivors of the last draw change a reset value, drop bits in an assignment narrower than the slice, run a loop one index past an array, read an unused table entry, or change read data that is never passed on, and each is proved as M04 or M45 is. The miters rest on facts that the tools do not check, which matter when you change these units:
 
-* M62 drives ``frame_ready`` from a flop that is low in reset and in the first cycle after it, as the bank states of ``tbx_demod`` make it.
+* M62 drives ``frame_ready`` and ``event_ready`` from flops that are low in reset and in the first cycle after it, as the bank states of ``tbx_demod`` and ``tbx_event`` make them. Every other input of the frame builder, the event stream and the header of the waiting window frame among them, is free, so the proof covers the event frames too.
 * M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output. M85 also assumes that a landing follows a staging write of every tone since reset, which the staging pass guarantees.
 * M52 is proved by eqy with the parity stages and the transform's valid pipe unmatched and an induction nine cycles deep, which covers every cycle from the ninth after reset on. The base case of eqy did not show a reset-value difference on a trial fault (the reset value of ``ovr_q``, which the proof left undecided), so the first nine cycles rest on the valid pipe being cleared by reset.
+* M163 and M164 leave the pulse qualifier out and tie its outputs between the copies, which its inputs, all compared, allow.
 * The miters are proved at 64 tones, and the register file's proof (M105) at its default configuration, the product build.
-* M201 is proved on the tone estimator alone, in a wrapper with 20-bit estimate ports. That ``tbx_track`` stores the estimate in its state word, reads it back only with the word's valid bit and gives it to the host sign-extended rests on reading the code, and so does the state word taking the same memory shape at both widths in both builds.
+* M201 is proved on the tone estimator alone, in a wrapper with 20-bit estimate ports, from the estimate in at stage 3 to the estimates out at stages 13 and 16. That ``tbx_track`` stores the estimate in its state word, reads it back only with the word's valid bit and gives it to the host sign-extended rests on reading the code, and so does the state word taking the same memory shape at both widths in both builds.
+* The configurations of the event store and the tracking unit read the banks that are macros as black boxes, so they compare what the copies write to the macros but not what the macros hold.
 
-Each miter of release 1.0 was run on a copy with a real fault and does not pass there: M62 fails with a take flag that never grants, M84 and M85 fail their induction step with a run flag held high and an inverted group match. The group match has since been dropped, and M85 fails its induction step with the group staging flag taken one cycle early. The eqy configurations of M68, M94, M103 and M105 fail on a copy with a real fault in the same line or unit (for M105, a read decode that never answers a read). M106 uses the configuration of M94. The configuration of M201 fails on a copy that also clamps a low target to the positive bound.
+Each miter of release 1.0 was run on a copy with a real fault and does not pass there: M62 fails with a take flag that never grants, M84 and M85 fail their induction step with a run flag held high and an inverted group match. The group match has since been dropped, and M85 fails its induction step with the group staging flag taken one cycle early. The eqy configurations of M68, M94, M103 and M105 fail on a copy with a real fault in the same line or unit (for M105, a read decode that never answers a read). M106 uses the configuration of M94.
 
-The capture survivors are proved by eqy. M227 and M228 share one configuration of the event store, and M231, M234 and M236 one of the tracking unit. Each reads both builds in one wrapper, an instance of each, and reads the banks that are macros as black boxes in both copies, so the proof compares what the copies write to the macros but not what the macros hold. M237 and M239 use the configuration of M115, and the configuration of M272 binds the capture page in a wrapper as that of M119 binds the tracking page. The configurations of M237, M239 and M272 fail on a copy with a real fault in the same line (a reversed bound test for the first two, the hold-off slice moved up by one bit for M272), and that of M227 and M228 leaves the partition of the previous window's slot unproved on a copy that subtracts two there. On the shared machine M227 and M228 took 28 minutes each, M231, M234 and M236 19 to 21 minutes each, M272 2 minutes and M237 and M239 half a minute each.
+The capture survivors are proved by eqy, and M304 by a miter of the event store (see M304 in ``dv/mutants/equivalent.txt``). M227 and M228 share one configuration of the event store, and M231, M234 and M236 one of the tracking unit. Each reads both builds in one wrapper, an instance of each. M237 and M239 use the configuration of M115, and the configuration of M272 binds the capture page in a wrapper as that of M119 binds the tracking page. The configurations of M237, M239 and M272 fail on a copy with a real fault in the same line (a reversed bound test for the first two, the hold-off slice moved up by one bit for M272), and that of M227 and M228 leaves the partition of the previous window's slot unproved on a copy that subtracts two there.
+
+Proofs on the capture tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Five configurations had to follow the capture change and the timing work after it. The miter of M62 drives the frame builder's event ports and holds the frame store of ``tbx_pkt_fifo`` equal between the copies. The wrapper of M201 follows the estimator's renamed stage ports and its new pulse, tracking and measurement ports, and its deep strategy is 15 cycles deep for the 13 stages from the estimate in to the last estimate out. The miters of M163 and M164 hold the time base's capture setting equal, and the configuration of M105 reads the capture page and leaves its requests unmatched as it does those of the other pages. It also leaves the doubled remainders of the staging divider unmatched, because on a copy with a fault two of them merged in one copy only and partitioning stopped on a bit with two matches. The register file of the final RTL decodes its unit selects in the setup cycle, and the configuration does not prove M105 on it (see below). Each changed configuration was run on a copy with its mutant and one real fault more, and none passes:
+
+.. list-table:: Fault checks of the changed configurations
+   :header-rows: 1
+
+   * - Proof
+     - Added fault
+     - Result
+   * - M62
+     - an event frame taken without the take flag (``tbx_pkt``)
+     - the induction step fails, and a bounded run of 8 cycles from reset finds the outputs apart in the fourth
+   * - M201
+     - a low target clamped to the positive bound (``tbx_track_tone``)
+     - the partition of ``estimate_13`` fails
+   * - M163
+     - the capture setting never loaded at a window start (``tbx_time``)
+     - the induction step fails on the capture setting and the outputs
+   * - M164
+     - the capture setting's reset value inverted (``tbx_time``)
+     - the base case fails in the first cycle after reset
+   * - M105
+     - the PPS page's read decode answering writes only (``tbx_pps_regs``)
+     - not meaningful, the configuration does not prove M105 on the final RTL
+
+The configuration of M105 was first run with two faults on the capture page's read path, the read data taken from the tracking page in ``tbx_regs`` and the page's read data held at zero. On both, eqy stopped while partitioning, before any proof, which led to the unmatched remainders above. No capture-page fault was run on the final configuration.
+
+The proofs were run with ``scripts/prove_mutant.py``, the script that ``make mutant-proofs`` calls, with its limit of an hour, one row at a time in two queues, so two proofs ran at once. Each ran on a copy of the commit that the table below names, taken from git. No single ``make mutant-proofs`` run was made on this tree. The final RTL is that of commit ``91e5e24``. Where the RTL of a listed commit differs from it, it differs only in ``tbx_adcfe``, ``tbx_csum``, ``tbx_pkg``, ``tbx_pulse``, ``tbx_top``, ``tbx_regs`` and ``tbx_main_regs``, and never in the file that the mutant changes. The package gained the clip test, which only the front end and the channel sums call. No configuration reads ``tbx_pulse`` or ``tbx_top``, only that of M50 reads ``tbx_adcfe``, and only that of M105 reads ``tbx_regs`` and ``tbx_main_regs``. M50 was proved on the final front end, and M105 was not proved on the final register file (below). The machine was shared with synthesis and other proofs, at a load of 17 to 29 on 8 cores until about 18:00 and of 4 to 9 after it, so the times vary with the load and are not comparable with each other or with those of release 1.1.
+
+.. list-table:: Mutant proofs on the capture tree (``scripts/prove_mutant.py``)
+   :header-rows: 1
+
+   * - Mutant
+     - Mutated file
+     - Prover
+     - Commit
+     - Time (s)
+     - Result
+   * - M04
+     - ``tbx_pkg``
+     - eqy
+     - ``65f3ee6``
+     - 1
+     - proved
+   * - M34
+     - ``tbx_time``
+     - eqy
+     - ``65f3ee6``
+     - 112
+     - proved
+   * - M45
+     - ``tbx_sweep``
+     - SymbiYosys
+     - ``65f3ee6``
+     - 1
+     - proved
+   * - M68
+     - ``tbx_pps_regs``
+     - eqy
+     - ``65f3ee6``
+     - 25
+     - proved
+   * - M94
+     - ``tbx_stage``
+     - eqy
+     - ``65f3ee6``
+     - 128
+     - proved
+   * - M62
+     - ``tbx_pkt``
+     - SymbiYosys
+     - ``1c743be``
+     - 359
+     - proved
+   * - M92
+     - ``tbx_fft16``
+     - eqy
+     - ``65f3ee6``
+     - 436
+     - proved
+   * - M50
+     - ``tbx_adcfe``
+     - eqy
+     - ``65f3ee6``
+     - 83
+     - proved
+   * - M84
+     - ``tbx_tone``
+     - SymbiYosys
+     - ``1c99d3c``
+     - 1,385
+     - proved
+   * - M103
+     - ``tbx_settings``
+     - eqy
+     - ``65f3ee6``
+     - 28
+     - proved
+   * - M106
+     - ``tbx_stage``
+     - eqy
+     - ``65f3ee6``
+     - 126
+     - proved
+   * - M85
+     - ``tbx_tone``
+     - SymbiYosys
+     - ``1c99d3c``
+     - 1,321
+     - proved
+   * - M52
+     - ``tbx_anly``
+     - eqy
+     - ``1c743be``
+     - 1,123
+     - proved
+   * - M105
+     - ``tbx_pps_regs``
+     - eqy
+     - ``003e0b8``
+     - 893
+     - not proved
+   * - M115
+     - ``tbx_track_tone``
+     - eqy
+     - ``65f3ee6``
+     - 17
+     - proved
+   * - M119
+     - ``tbx_track_regs``
+     - eqy
+     - ``65f3ee6``
+     - 57
+     - proved
+   * - M175
+     - ``tbx_result_buf``
+     - SymbiYosys
+     - ``65f3ee6``
+     - 3
+     - proved
+   * - M176
+     - ``tbx_result_buf``
+     - SymbiYosys
+     - ``65f3ee6``
+     - 4
+     - proved
+   * - M163
+     - ``tbx_time``
+     - SymbiYosys
+     - ``65f3ee6``
+     - 6
+     - proved
+   * - M164
+     - ``tbx_time``
+     - SymbiYosys
+     - ``65f3ee6``
+     - 6
+     - proved
+   * - M156
+     - ``tbx_stage``
+     - SymbiYosys
+     - ``65f3ee6``
+     - 526
+     - proved
+   * - M201
+     - ``tbx_pkg``
+     - eqy
+     - ``65f3ee6``
+     - 84
+     - proved
+   * - M227
+     - ``tbx_event``
+     - eqy
+     - ``1c743be``
+     - 939
+     - proved
+   * - M228
+     - ``tbx_event``
+     - eqy
+     - ``cb6b067``
+     - 1,604
+     - proved
+   * - M231
+     - ``tbx_track``
+     - eqy
+     - ``65f3ee6``
+     - 773
+     - proved
+   * - M234
+     - ``tbx_track``
+     - eqy
+     - ``65f3ee6``
+     - 794
+     - proved
+   * - M236
+     - ``tbx_track``
+     - eqy
+     - ``65f3ee6``
+     - 794
+     - proved
+   * - M237
+     - ``tbx_track_tone``
+     - eqy
+     - ``65f3ee6``
+     - 16
+     - proved
+   * - M239
+     - ``tbx_track_tone``
+     - eqy
+     - ``65f3ee6``
+     - 16
+     - proved
+   * - M272
+     - ``tbx_capture_regs``
+     - eqy
+     - ``65f3ee6``
+     - 84
+     - proved
+   * - M304
+     - ``tbx_pkg``
+     - SymbiYosys
+     - ``1c743be``
+     - 39
+     - proved
+
+M105 is not proved on the final RTL. It was proved on ``65f3ee6`` in 1,037 s, with the register file from before the timing fix of its read path. On ``91e5e24`` the configuration left one partition (``apb_rsp``) unproved in 929 s, and with the unit selects, read selects and access phase flops unmatched (commit ``003e0b8``, the table's row) 37 partitions unproved in 893 s, so ``make mutant-proofs`` fails on M105 until its configuration follows the new register file. The other 30 proofs passed, and none ended undecided or past its limit. The longest were M52 (30 minutes on ``1c99d3c``, 19 on ``1c743be``), M227 (28 and 16), M228 (27), M84 (23) and M85 (22), all but the reruns under the heavier load.
 
 Continuous integration
 ----------------------
