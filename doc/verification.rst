@@ -1727,34 +1727,34 @@ The figures below are CPU times (user and system), which the load of a shared ma
 
 Verilator's conversion of the register testbench takes 171 s of CPU on one thread before its C++ is compiled. That conversion, the compile and the run make the longest chain of ``coverage``.
 
-On release 1.1, ``.ci/run`` from a clean clone with an empty HOME passed in 865 s of wall time on the 8-core machine with no other job running:
+On release 1.2, ``.ci/run`` from a clean clone with an empty HOME passed in 887 s of wall time on the 8-core machine, with a synthesis of the 64-tone build running beside it for about three minutes:
 
-.. list-table:: CI run of release 1.1
+.. list-table:: CI run of release 1.2
    :header-rows: 1
 
    * - Target
      - Wall time
      - CPU time
    * - ``lint``
-     - 41 s
-     - 41 s
-   * - ``test`` (156 targets)
-     - 706 s
-     - 1,615 s
+     - 56 s
+     - 46 s
+   * - ``test`` (182 targets)
+     - 729 s
+     - 1,849 s
    * - ``elab``
-     - 10 s
-     - 8 s
-   * - ``coverage`` (121 runs)
-     - 863 s
-     - 2,229 s
-   * - ``formal`` (17 proofs)
-     - 141 s
-     - 563 s
-   * - ``mutants`` (182 faults)
-     - 793 s
-     - 1,855 s
+     - 7 s
+     - 7 s
+   * - ``coverage`` (141 runs)
+     - 887 s
+     - 2,432 s
+   * - ``formal`` (22 proofs)
+     - 50 s
+     - 155 s
+   * - ``mutants`` (250 faults)
+     - 857 s
+     - 1,788 s
 
-The schedule needs the machine to itself. At a load of 15 to 45 from other jobs the four longest proofs ran past their 240 s limit.
+On release 1.1 the schedule needed the machine to itself, because at a load of 15 to 45 from other jobs the four longest proofs ran past their 240 s limit. On release 1.2 the longest proof took 33 s.
 
 Not checked
 -----------

@@ -26,15 +26,19 @@ Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of sup
 
 ## Releases
 
-Main now holds release 1.1 with photon-pulse capture added, which is not yet a release. It adds:
+Release 1.2 (2026-12-21) is the current release. It adds photon-pulse capture to release 1.1:
 
 - the capture mode in the RTL (`tbx_pulse` with `tbx_pulse_tone`, `tbx_event`, the event frames, output select and window-frame suppression in `tbx_pkt` with its frame store in `tbx_pkt_fifo`, the pulse gate in `tbx_track` and `tbx_qmon`, the held capture setting, and the capture page `tbx_capture_regs` with the per-tone capture region), with its registers in `sw/tbx_regs.h`
 - its specification ("Photon-pulse capture" in `doc/datapath.rst`, "Capture registers" in `doc/interface.rst`) and its review findings in `doc/design_review.rst`
-- its bit-accurate model, photon pulses in the resonator plant of the converter model, unit testbenches of `tbx_pulse` and `tbx_event`, top-level capture cases at 64 and 1,024 tones, the pulse-detection figure, and seeded faults on the new and changed lines
+- its bit-accurate model, photon pulses in the resonator plant of the converter model, unit testbenches of `tbx_pulse` and `tbx_event`, top-level capture cases at 64 and 1,024 tones, the pulse-detection figure, and a frame checker that takes every window's kind (capture setting, output select, and which frames are expected, suppressed or may be dropped) from the model
+- case checks that the pulse gates of the loop and the monitor change what the model predicts, and a deliberate fault in a copy of a case's expected files that the frame checker must flag
+- cover points of the capture phases and their transitions, unbounded proofs of the event store and of the frame choice between the two kinds, bounded proofs of their order, and the capture draw of seeded faults
+- synthesis of both builds, the layout of all 14 units of the 64-tone build, `tbx_pulse` and `tbx_event` with their RAMs among them, equivalence and gate-level runs with a capture case, and joined timing, which misses on the release tree (see Known issues)
+- the register file's unit and word selects decoded in the setup cycle, which takes the read select off the 64-tone build's critical path, and the event store's drain start taken from the capture unit, so that the top level holds no gate
+- unbounded proofs, with helper properties, of the result hand-off, the frame builder's streams of both record formats, its order and the PPS qualifier, which were bounded or slow before
+- the channel sums and the front end's clip test on the package clamp, and one vector reader and watchdog for every unit testbench
 
-The timing, layout, equivalence, gate-level, coverage-point and proof work of the capture mode is not done yet (see Known issues), so the implementation figures below are those of release 1.1.
-
-Release 1.1 (2026-12-21) is the current release. It adds the per-tone resonance-tracking loop to release 1.0:
+Release 1.1 (2026-12-21) adds the per-tone resonance-tracking loop to release 1.0:
 
 - the loop in the RTL (`tbx_track` with `tbx_track_tone`, and the drain, tracking pass, tracking landing, record format 1 and tracking register page in the units around it), with its registers in `sw/tbx_regs.h`
 - its specification ("Resonance tracking" in `doc/datapath.rst`, "Tracking registers" in `doc/interface.rst`) and its review findings in `doc/design_review.rst`
@@ -86,7 +90,7 @@ CI (`.ci/run`) runs the same six targets side by side under one make job server 
 | `test` | the model's own tests, every unit testbench, every top-level case at 64 tones (closed-loop tracking cases through a resonator plant in the converter model and capture cases with photon pulses in the plant among them), the two-chip PPS test with and without the loop, the glitch and pulse-detection targets, 13 cases from a random start on two seeds, and the output-path (both record formats, and BOTH mode), sweep, closed-loop, capture and noise-floor cases at 1,024 tones, several at a time |
 | `elab` | synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `coverage` | the same testbenches built with Verilator coverage, checked for 90% of RTL lines and branches and every cover point |
-| `formal` | SymbiYosys proofs of the FIFOs, hand-offs, sequencer, PPS qualifier and tracking-change protocol (`doc/formal.rst`) |
+| `formal` | SymbiYosys proofs of the FIFOs, hand-offs, sequencer, PPS qualifier, tracking-change protocol, event store and frame choice (`doc/formal.rst`) |
 | `mutants` | the one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against its test |
 
 The file lists are `rtl/tbx.f` (1,024 tones) and `rtl/tbx_small.f` (64 tones). The tools that run each step, and their versions, are listed in `tools/README.rst`.
@@ -97,7 +101,7 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 
 ## Measured results
 
-Every figure below names the make target that measured it. The simulation figures (noise floor, output path, glitch monitor, pulse detection, tracking, prototype) were measured on the current tree, with photon-pulse capture, by the test suite, and those of release 1.1 came out the same. The coverage, proof and mutant figures come from a run of `.ci/run` on the current tree. The mutant proofs were measured on release 1.1 by `make mutant-proofs` on commit `b23c0ec`, and the implementation figures (synthesis, layout, joined timing, equivalence, gate-level runs) on release 1.1 by one run of the whole flow on commit `3964f09`, which holds the release's RTL, constraints, layout settings and flow (`doc/implementation.rst`). The flow has not been run on the capture RTL.
+Every figure below names the make target that measured it, on the release tree. The simulation, coverage, proof and mutant figures come from a run of `.ci/run` on commit `2577bf8`, whose RTL and tests are those of the release. The implementation figures (synthesis, layout, joined timing, equivalence, gate-level runs) come from one run of the whole flow on commit `91e5e24`, which holds the release's RTL, constraints and layout settings (`doc/implementation.rst`), and the mutant proofs from `scripts/prove_mutant.py`, the script of `make mutant-proofs`, run row by row on the commits that `doc/verification.rst` names.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -110,32 +114,34 @@ Every figure below names the make target that measured it. The simulation figure
 | Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.9% of branches, 47 of 47 cover points (24 on the tracking loop and 11 on capture), every unit testbench and 64-tone case built with random start values (139 runs) | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit | 17 of 17 pass, the four of the tracking-change protocol among them; the longest, the demodulator's, in 225 s and the frame builder's stream proof (record format 0) in 166 s, four at a time in the CI run | `make formal` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 241 faults (73 new on the lines of the capture mode): 209 caught, 30 proved equivalent, 2 waived (M10, M22), 0 survived. `make mutant-proofs` proved the 24 proofs of release 1.1 on release 1.1, and the 8 new proofs were run one by one by `scripts/prove_mutant.py` on this tree | `make mutants`, `make mutant-proofs` |
-| Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +2.9 ps (415,076 cells), 1,024 tones +14.5 ps (1,771,006 cells) | `make synth-small`, `make synth-product` |
-| Layout of the 12 units of `tbx_top` at 64 tones, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 12 units: every net routed, no DRC violation; worst setup slack 41.2 ps (`tbx_anly`, WC), worst hold slack 0.7 ps (`tbx_demod`, BC); `tbx_adcfe` is laid out with a 10 ps hold margin, without which it missed hold at BC by 1.4 ps | `make pnr`, `make pnr-summary` |
-| Joined timing of the routed units | no negative setup or hold slack | met: worst setup 78.1 ps (WC, `u_time/cs_first` to `prdata[21]`), worst hold 0.7 ps (BC, inside `u_demod`) | `make pnr-joined` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.9% of branches, 68 of 68 cover points (12 on ports and frames, 24 on the tracking loop, 11 on capture frames and registers and 21 on capture states, coincidence, E_max, bank drops, output selects and pulse records), every unit testbench and 64-tone case built with random start values (141 runs) | `make coverage` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit, and within half of it on this machine | 22 of 22 pass, four at a time in the CI run, in 50 s in all; the longest, the reach covers of the two frame kinds, in 33 s, and the event store proof in 24 s | `make formal` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 250 faults: 217 caught, 31 listed as proved equivalent, 2 waived (M10, M22), 0 survived; of the 31, M105 is not proved on the release register file (see Known issues) | `make mutants`, `make mutant-proofs` |
+| Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +71.4 ps (490,308 cells), 1,024 tones +86.7 ps (1,794,589 cells) | `make synth-small`, `make synth-product` |
+| Layout of the 14 units of `tbx_top` at 64 tones, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 14 units, `tbx_pulse` and `tbx_event` among them: every net routed, no DRC violation; worst setup slack 41.2 ps (`tbx_anly`, WC), worst hold slack 1.85 ps (`tbx_demod`, BC); `tbx_adcfe` is laid out with a 10 ps hold margin and `tbx_synth` with 30 ps | `make pnr-<unit>` for each unit, `make pnr-summary` |
+| Joined timing of the routed units | no negative setup or hold slack | **missed**: worst setup −297.3 ps (WC, `u_demod/bank_state` through `u_pkt` back into the result buffer's header), worst hold −2.9 ps (BC, inside `u_synth`); see Known issues | `make pnr-joined` |
 | Equivalence, 64 tones | synthesized and routed netlists equal to the RTL | met: both equivalent (exit 0), with the glitch rule on clocks and resets off | `make equivalence` |
-| Gate-level runs, 64 tones | `loopback_basic` and the tracking case `track_mode_cycle` pass on each netlist, every control output known after reset | met on the synthesized and the routed netlist: every frame matched the model (11, and 17 of which 12 in record format 1, with three tracking landings), 0 DAC words differ, 0 cycles with an unknown control output | `make gate-sim`, `make gate-sim-routed` |
+| Gate-level runs, 64 tones | `loopback_basic`, the tracking case `track_mode_cycle` and the capture case `capture_events_single` pass on each netlist, every control output known after reset | met on the synthesized and the routed netlist: every frame matched the model (11; 17 of which 12 in record format 1; 19 event frames with 6 events), 0 DAC words differ, 0 cycles with an unknown control output | `make gate-sim`, `make gate-sim-routed` |
 
 ## Known issues
 
-- Photon-pulse capture has not been through the flow. Synthesis at both tone counts, the layout of `tbx_pulse`, `tbx_event` and the changed units, the joined timing, the equivalence checks and the gate-level runs were last run on release 1.1, and their figures above are release 1.1's. Unit-alone synthesis of `tbx_pulse` (both builds), `tbx_track` (1,024 tones) and `tbx_regs` (64 tones) met 450 MHz at the slow corner in trial runs outside the flow, but the whole design was not synthesized, so the thin release margins (2.9 ps and 14.5 ps) are not known for this tree.
-- The event store, the frame order of the two kinds and the capture region have no formal proof. They are checked in simulation only (unit testbenches of `tbx_event` and `tbx_pkt`, assertions, and the top-level cases). The frame builder's proofs run with the event inputs tied off, so they cover window frames only.
-- There are no cover points of the capture phases and transitions in `make coverage`, only of what the ports and frames show (output selects, empty and full event frames, truncated, flagged and coincident events, vetoed and lost counts, event frame drops). A retuned event needs 1,024 tones, which `make coverage` does not build, so `capture_across_landing_1024` requires one instead.
-- `make mutant-proofs` was not run on this tree. The miter of M62 still uses the frame builder's ports of release 1.1, and the configs of the proved rows were not checked against the renamed stage signals of the loop apart from M115. Fourteen rows left the table because the capture change rewrote their lines (M33, M35, M108, M109, M112, M113, M116, M118, M142, M145, M152, M196, M200, M203).
-- The capture draw of seeded faults (`doc/verification.rst`, Mutants) has no row on the capture lines of `tbx_pkg` and `tbx_top`, whose test would be a top-level capture case. `tbx_regs` has no control row from the first operator list on its changed lines, because both drawn faults did not compile, and `tbx_counters` has one datapath row.
+- `make pnr-joined` misses on the release tree at two places, and neither is repaired. Setup at WC misses by 297.3 ps on a loop from `u_demod/bank_state` out of `tbx_demod` as the waiting frame's header, through `tbx_pkt`, which forms `frame_take` from it without a register (through the sequence compare of the frame choice), and back into the result buffer's header register in `tbx_demod`. Hold buffers inside `tbx_demod` take 1,079.5 ps of it, against 797.8 ps on the layouts of `d06bbb9`, where the same loop met with 15.8 ps. A path that passes through a unit from port to port is budgeted at each unit's ports, so only the joined timing sees it. The fix is a register in the frame-take handshake between `tbx_pkt` and `tbx_demod`, which was not made for this release. Hold at BC misses by 2.9 ps inside `u_synth` (`u_fft16`), although the unit's own layout meets hold at BC by 19.2 ps with its 30 ps margin, and the cause was not looked into.
+- The event store is proved unbounded at 8 tones and E_max = 4 with the coincidence marks cut and the veto off, so the veto is checked only in simulation. The choice between a window frame and an event frame is proved unbounded, but the order of the frames taken is proved only to 20 cycles after reset and whole frames on the stream only to 18 cycles, both shorter than a window frame followed by its own event frame (27 cycles) and than three frames owed (22 cycles). Runs to 28 cycles did not finish within the time limit. Beyond those depths the order rests on the choice proof and on the rule that a frame is taken only into an empty frame store, which assertions check in simulation. Both capture harnesses hold the reset released after the first cycle, and `tbx_pulse` and the per-tone capture region have no proof.
+- The capture phase and clearing cover points count the phases that `tb_cover` records as `tbx_pulse` writes each tone back, not the stored state itself, and the stay points do not tell a usable record from an unusable one. There is no point for a pulse that runs past a lowered maximum length, or for one that ends below the end level exactly at the maximum length. `c_active_to_idle` is reached only by `capture_holdoff_zero` and `c_window_windows` only by `capture_output_switch`. A retuned event needs 1,024 tones, which `make coverage` does not build, so `capture_across_landing_1024` requires one instead.
+- `make mutant-proofs` misses on the release tree for one row. M105 (a read decode of the PPS page that also answers without an access) was proved on commit `65f3ee6`, but on the register file of the release, which decodes its unit selects in the setup cycle, three configs left one and then 37 partitions unproved. By reading, the page's data still reaches `prdata` only through the registered read select gated by the access, so the fault stays invisible at the ports, but no tool shows it on this tree. The other 30 proofs pass, each on a commit whose mutated file and the files it reads are those of the release (`doc/verification.rst`). `make mutant-proofs` itself was not run as one target: every row ran through `scripts/prove_mutant.py`, which the target calls, two at a time, and M84, M85 and M228 were last proved on `1c99d3c` and `cb6b067`, whose files they read differ from the release only by one added package function that they do not call.
+- Files with fewer than three seeded faults of a kind on their lines changed since release 1.1, because they have no more drawable lines of that kind (`doc/verification.rst`, Mutants): `tbx_adcfe` (its change only removed lines), `tbx_change`, `tbx_demod`, `tbx_pkg`, `tbx_time` and `tbx_top` (no control line), `tbx_csum` (one line), `tbx_counters` (one datapath row, two of its three datapath lines did not compile), `tbx_qmon`, `tbx_result_buf` and `tbx_settings`. Sixteen rows left the table this release because their lines were rewritten, two (M298, M299) by the move of the event store's drain start and fourteen by the register file's setup-cycle decode (M05, M07, M25, M47, M48, M131, M132, M133, M136, M139, M140, M197, M198, M266).
+- The fault that turns off the usable test of the loop's pulse gate (M302) is caught in `case-capture_track_rest` only by the loop's own assertion that no pulse record is used. With that assertion removed the case passes, because the pulse records within the outlier limit move the estimate too little to cause a move. `unit-track` catches it by its pass offsets. The case generator's check turns the whole gate off at once, so it shows that the gate matters but not that each of its two terms does.
+- The proof of M304 (a coincidence history of 512 windows instead of 256) rests on three facts that no tool checks: windows are numbered one after another, each drain closes before the next starts, and no trigger window is more than 255 windows back.
 - Once the stored peak of a pulse has saturated at 65,535, a later larger deviation still moves the peak position, and a window with no triggers next to a heavy one is marked coincident, so one hit can mark up to three windows. Both follow the specification.
 - At 1,024 tones the parameter RAM of `tbx_pulse` (34 bits a word) maps to the 2048x39 macro and fills an eighth of it, and the six event sub-banks fill half of a 256x128 macro each, because the RAM wrapper has no closer shape.
 - The pulse-detection figure is taken on measurements fed to `tbx_pulse`, not through the converters and the banks. The top-level capture cases run pulses through the resonator plant but are too short for the figure.
 - The case generator brackets the output timing of event frames as it does that of window frames, so an event frame whose drop depends on output timing that the specification leaves open is only checked when it arrives.
-- The frame checker tells which windows have capture on, and which are in EVENTS mode, from the frames that the model lists in each epoch. An epoch whose event frames are all certain to be dropped would be misread. The two-chip bench does not take event frames, and `unit-frames` has none.
+- The frame checker never compares a frame that the model marks `open` in `kinds.txt` (only one in `capture_both_monitor`, past its last listed frame). The two-chip bench does not take event frames, and `unit-frames` has none.
 - In the clip part of `capture_flagged` the clip comes with the new epoch of a headroom change, which clears capture, so a clip flag never lands inside a pulse. Only over-range flags are seen inside pulses.
-- Code repeated where one piece could serve: the capture page `tbx_capture_regs` repeats the offset decode, read select and counter read of the other pages in its own names. `tbx_pulse` repeats the region access steps, the busy span and the bank sharing of `tbx_track`, and `tbx_event` the bank states of the result buffer in `tbx_demod`. The unit testbenches of `tbx_pulse` and `tbx_event` repeat the vector reading and watchdog of the tracking unit testbench, as that one repeats the others'.
+- Code repeated where one piece could serve: the PPS, tracking, capture and monitor pages repeat the offset decode and counter read of each other in their own names. Two forms of a shared decode in the package were tried, and both lost timing on the register file's read path (the paths from `u_regs/address` in the 64-tone synthesis fell from 74.5 ps to 17.0 ps at the default seed), so each page keeps its own. `tbx_pulse` repeats the region access steps, the busy span and the bank sharing of `tbx_track`, and `tbx_event` the bank states of the result buffer in `tbx_demod`. The unit testbenches of `tbx_track`, `tbx_pulse` and `tbx_event` repeat their two-build top modules and their fault and random helpers.
 - A random start can leave the synchronized reset low from time zero, and a simulated flop then sees no reset edge before the first clock edge. The top-level testbench forces an edge on that net, which stands in for the level-sensitive reset of silicon. Without it every random-start run failed the reset checks at the first clock edge.
-- The 64-tone synthesis meets the clock by only 2.9 ps, on a path from `u_regs/address[4]` to `prdata[24]` inside the register file, and the 1,024-tone synthesis by 14.5 ps, on the increment of a tracking counter (35.5 ps on the tree before the clean-up of the converter front end and the tone generator, although the register file did not change). The joined setup slack fell from 252.8 ps on release 1.0 to 78.1 ps, on a path from `u_time` through the register file's read select to `prdata`. In the layout `tbx_demod` keeps 0.7 ps of hold margin at BC and `tbx_tone` 3.0 ps.
-- The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation. The record format 1 stream property of the frame builder passed once in 680 s, past the 240 s limit, so only format 0 streams are proved.
+- The 64-tone synthesis meets the clock by 71.4 ps at the default seed, on a path inside `tbx_pulse_tone`, since the register file decodes its unit and word selects in the setup cycle. Before that change the capture tree missed by 12.0 ps on the register file's read select, whose margin moved by about 90 ps with a one-register change in another unit. Trial syntheses outside the flow with two other seeds miss by 15.9 ps and 20.0 ps, on paths from `u_time/cs_first` into the register file's change control, so the 64-tone margin still depends on the seed. The 1,024-tone synthesis meets the clock by 86.7 ps, in `tbx_qmon`, and its layout estimate by 4 ps. In the layout `tbx_demod` keeps 1.85 ps of hold margin at BC and `tbx_track` 3.39 ps.
+- The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation.
 - The model leaves some register reads near a state change unchecked (`EPOCH`, `SWEEP_STATUS` and `TRACK_STATUS` bit 0 within 4 channel samples of a change, and the counters within 100 cycles of a possible event), and it does not model the wait of a table access to the active bank during a tracking pass, so the case generator refuses such a case. These waits are covered only by the register file's unit testbench.
 - The resonator plant can be calibrated only for symmetric or mildly lopsided notches, and a notch 3 bins wide saturates the error about 0.6 bin from resonance, so the closed-loop cases use notches 6 bins wide. No case runs the loop against a badly calibrated eta.
 - After a tracking landing and before the loop takes the first window from it, `TRACK_OFFSET` still shows the old offsets although the lanes already run on the new ones. This follows the specification, but software that reads in that gap sees the applied offset late.
@@ -151,15 +157,15 @@ Every figure below names the make target that measured it. The simulation figure
 - `monitor-switch` places every monitor settings write at its frame from the testbench's view of the record stream into the monitor, an internal signal of `tbx_top`. It does not check `GLITCHES` after such a write, and it runs only from reset on the RTL.
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
-- The four longest proofs (the demodulator, the frame builder's stream and order proofs and the PPS qualifier) took 93 s to 225 s of their 240 s limit in the CI run of this tree, on an idle machine with four proofs at a time, and 63 s to 219 s in the CI runs of release 1.1. The demodulator's bounded proof, at 225 s, is close to its limit, and a busy machine can push it over.
-- CI passed from a clean clone with an empty HOME in 1,183 s on this 8-core machine with no other job running (lint 57 s, test 1,007 s, elab 11 s, coverage 1,183 s, formal 225 s and mutants 1,092 s side by side, 9,053 s of CPU), against 865 s to 1,007 s on release 1.1. Nothing was cut for it. It needs the machine to itself: at a load of 15 to 45 from other jobs the four longest proofs ran past their limit, and the sequencer's cancel proof, which takes 4 s, missed its limit until the sequencer harness held the capture setting at zero (`doc/formal.rst`). Every PDR proof runs without PDR's anytime schedule. The mutants start late in the schedule, once the suites release their slots.
-- `make mutant-proofs`, which reruns the equivalence proofs of surviving mutants, took 80 minutes with three proofs at a time on a loaded machine (the longest, M52, 42 minutes) and is not part of CI.
+- Every proof took at most 33 s of its 240 s limit in the CI run of the release tree, four at a time. The result hand-off, the frame builder's streams (both record formats) and order, and the PPS qualifier are now proved unbounded by k-induction with helper properties, where they were bounded checks that took up to 225 s. The frame builder's frame bound stays bounded (78 cycles), and the sequencer's landing task, which is not in the suite, still ends undecided.
+- CI passed from a clean clone with an empty HOME in 887 s on this 8-core machine (lint 56 s, test 729 s with 182 targets, elab 7 s, coverage 887 s with 141 runs, formal 50 s with 22 proofs and mutants 857 s with 250 faults side by side, 6,277 s of CPU), against 1,183 s on the capture tree before this release, while a synthesis of the 64-tone build ran beside it for about three minutes. Nothing was cut for it. The proofs, which missed their limits on a busy machine before, now take at most 33 s, so the run depends far less on having the machine to itself. Every PDR proof runs without PDR's anytime schedule. The mutants start late in the schedule, once the suites release their slots.
+- The mutant proofs take about 3.3 hours of proof time in all, the five longest (M52, M84, M85, M227 and M228) 16 to 30 minutes each, so `make mutant-proofs` is not part of CI and needs two proofs at a time on a shared machine (`PROOF_JOBS=2`; the default is 3).
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
-- Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` low in reset and in the first cycle after it, as `tbx_demod` does. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only. M201 is proved on the tone estimator alone, and that `tbx_track` stores and returns its estimate unchanged rests on reading the code.
+- Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` and `event_ready` low in reset and in the first cycle after it, as `tbx_demod` and `tbx_event` do. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only. M201 is proved on the tone estimator alone, and that `tbx_track` stores and returns its estimate unchanged rests on reading the code.
 - Gaps in the unit testbenches, each left to the top-level cases: `unit-demod` and `unit-synth` run only at 1,024 tones, so the demodulator's short windows and the synthesis bank's 64-tone vectors are not run at unit level. `unit-tone`, `unit-anly` and `unit-demod` have no reset in mid-traffic. `unit-anly` never loads the counter and measures flatness on 4 of the 16 channels. `unit-regs` drives no PPS pulse and never accesses the monitor page. `unit-pkt` runs the monitor with all settings zero. `unit-ram` checks the stored words but not which macro shape the wrapper picks.
 - The joined timing, the routed equivalence check and the routed gate-level runs each write the routed netlist when it is missing. Started as separate make commands at once they write it together and read a broken file, so build it first or start them from one make.
 - Cover points that one case alone reaches: OFF written over a held loop setting (`track_off_held`), OFF to HOLD (`track_mode_hold`), a tracking landing at a start from idle (`track_stop_landing`) and at a restart (`track_restart_landing`). The restart point counts only a restart that begins a new epoch with no settings landing, the PPS start point takes the first window start after a counter load as the PPS start, and the returns to OFF are counted when written, not when they land.
 - The tracking cases written for the loop's corner events run open loop in digital loopback with full `tready` and set their errors through eta, so their error values are approximate for the tone sets of other seeds. The per-tone region's busy span is checked only through the data a read returns.
-- Verilator places no line or branch point in a function of the package, so the arms of the shared sample clamp (`tbx_pkg`), which `unit-anly` takes, are not counted by `make coverage`.
+- Verilator places no line or branch point in a function of the package, so the arms of the shared sample clamp and clip test (`tbx_pkg`), which the analysis path and the channel sums take, are not counted by `make coverage`.
 - The change control of the register file (`tbx_change`) computes the next value of the settings pending flag beside `tbx_settings`, tied to it by an assertion, where an output of `tbx_settings` could serve. Taking the flag from `tbx_settings` was tried and is cycle-identical (proved by a miter of the two settings units), but the 64-tone synthesis then missed the clock by 37.8 ps on the register file's read path, which it maps differently, so the change was not made.
-- Code repeated where one piece could serve: the mutant miters of M84 and M85 repeat their common part (about 60 lines). The tracking page `tbx_track_regs` repeats the offset decode, read select and counter read of the main and PPS pages in its own names, and the tracking unit testbenches repeat the vector-reading and watchdog parts of the other unit testbenches. The five macro shells repeat their port lists around the shared model, and the formal harnesses and checkers of the tracking-change protocol repeat the port lists of the follower modules they share.
+- Code repeated where one piece could serve: the mutant miters of M84 and M85 repeat their common part (about 60 lines). The capture proof harnesses repeat the port lists of their units and about 25 lines of the frame builder's own harness, and the event store harness and its checker each keep their own copy of the reset and start assumptions. The five macro shells repeat their port lists around the shared model, and the formal harnesses and checkers of the tracking-change protocol repeat the port lists of the follower modules they share.
