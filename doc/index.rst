@@ -84,4 +84,4 @@ The design follows the FPGA readout described in "CONCERTO: Optimization of read
 Release
 -------
 
-This guide describes release 1.1 (2026-12-21), which is release 1.0 with the resonance-tracking loop, and the photon-pulse capture mode added after it, which is not yet part of a release. The release contains the RTL of both builds and the register header ``sw/tbx_regs.h``, this guide, the reference model, testbenches, proofs and seeded faults in ``dv/``, and the synthesis, layout, equivalence and gate-level flow in ``syn/`` and ``tools/``. The README gives the results measured on it and the known issues that remain.
+This guide describes release 1.2 (2026-12-21), which is release 1.0 with the resonance-tracking loop of release 1.1 and the photon-pulse capture mode. The release contains the RTL of both builds and the register header ``sw/tbx_regs.h``, this guide, the reference model, testbenches, proofs and seeded faults in ``dv/``, and the synthesis, layout, equivalence and gate-level flow in ``syn/`` and ``tools/``. The README gives the results measured on it and the known issues that remain.
