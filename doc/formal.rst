@@ -433,7 +433,7 @@ The harness cuts the coincidence marks and leaves the veto off, so no event is v
 Frame order of the two kinds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harness runs the frame builder at 16 tones with E_max = 4 and record format 0. It produces windows in sequence. Each window's frame either waits in place of the window frame that waited before, as a drop in the demodulators replaces it, or is dropped at once. Its output select is free, and a window in BOTH or EVENTS may hand one event frame to a model of the event store before the next window is produced. That model holds three frames, offers the oldest and drops the oldest not taken when all three banks are busy, which is the behaviour that the event store proof shows. After a take, the head comes one or more cycles later and the events, 0 to E_max of them, follow one a cycle at most after a gap. The records of a window frame start 1 to 18 cycles after its take. Sequence numbers are a 4-bit window count in the top bits of the 32-bit number, so the unit's 32-bit differences wrap as the count does, and a new window is produced only while the frame last taken and every frame that waits are fewer than six windows behind it. ``tready`` is free.
+The harness runs the frame builder at 16 tones with E_max = 4 and record format 0. It produces windows in sequence. Each window's frame either waits in place of the window frame that waited before, as a drop in the demodulators replaces it, or is dropped at once. Its output select is free, and a window in BOTH or EVENTS may hand one event frame to a model of the event store before the next window is produced. That model holds three frames, offers the oldest and drops the oldest not taken when all three banks are busy, which is the behaviour that the event store proof shows. After a take, the head comes one or more cycles later and the events, 0 to E_max of them, follow one a cycle at most after a gap. The records of a window frame start 1 to 18 cycles after its take, paced by the same module as in the frame builder's own harness (``dv/formal/tbx_record_pacer.sv``). Sequence numbers are a 4-bit window count in the top bits of the 32-bit number, so the unit's 32-bit differences wrap as the count does, and a new window is produced only while the frame last taken and every frame that waits are fewer than six windows behind it. ``tready`` is free.
 
 .. list-table:: Frame builder with both kinds (``tbx_pkt``, 16 tones, E_max 4, record format 0)
    :header-rows: 1

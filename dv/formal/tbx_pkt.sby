@@ -37,12 +37,12 @@ bound_tight: abc bmc3
 reach: smtbmc yices
 
 [script]
-stream: read_slang -D SYNTHESIS -D HELPERS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-held: read_slang -D SYNTHESIS -D CHECK_HELD tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-order: read_slang -D SYNTHESIS -D HELPERS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-bound: read_slang -D SYNTHESIS -D CHECK_BOUND tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-bound_tight: read_slang -D SYNTHESIS -D CHECK_BOUND -G FRAME_LIMIT=43 tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
-reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+stream: read_slang -D SYNTHESIS -D HELPERS tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+held: read_slang -D SYNTHESIS -D CHECK_HELD tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+order: read_slang -D SYNTHESIS -D HELPERS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+bound: read_slang -D SYNTHESIS -D CHECK_BOUND tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+bound_tight: read_slang -D SYNTHESIS -D CHECK_BOUND -G FRAME_LIMIT=43 tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_formal.sv --top tbx_pkt_formal
+reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_formal.sv --top tbx_pkt_formal
 prep -top tbx_pkt_formal
 # Map the frame store to flops and split every cell, so that the data bits that the order check
 # does not compare drop out of the model. The bound tasks need the same for the witness of a
@@ -56,4 +56,5 @@ rtl/tbx_pkg.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_pkt_fifo.sv
 rtl/tbx_pkt.sv
+dv/formal/tbx_record_pacer.sv
 dv/formal/tbx_pkt_formal.sv

@@ -25,10 +25,10 @@ stream: abc bmc3
 reach: smtbmc yices
 
 [script]
-choice: read_slang -D SYNTHESIS -D CHECK_CHOICE tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
-order: read_slang -D SYNTHESIS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
-stream: read_slang -D SYNTHESIS -D CHECK_STREAM tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
-reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
+choice: read_slang -D SYNTHESIS -D CHECK_CHOICE tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
+order: read_slang -D SYNTHESIS -D CHECK_ORDER tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
+stream: read_slang -D SYNTHESIS -D CHECK_STREAM tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
+reach: read_slang -D SYNTHESIS -D CHECK_REACH tbx_pkg.sv tbx_ram_sp.sv tbx_pkt_fifo.sv tbx_pkt.sv tbx_record_pacer.sv tbx_pkt_kinds_formal.sv --top tbx_pkt_kinds_formal
 prep -top tbx_pkt_kinds_formal
 
 [files]
@@ -36,4 +36,5 @@ rtl/tbx_pkg.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_pkt_fifo.sv
 rtl/tbx_pkt.sv
+dv/formal/tbx_record_pacer.sv
 dv/formal/tbx_pkt_kinds_formal.sv

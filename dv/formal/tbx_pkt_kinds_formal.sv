@@ -149,31 +149,19 @@ module tbx_pkt_kinds_formal
   logic [TONE_BITS-1:0] tone;
   frame_hdr_t           hdr_taken;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      awaiting <= 1'b0;
-      lead     <= '0;
-      sending  <= 1'b0;
-      tone     <= '0;
-    end else begin
-      if (frame_take) begin
-        awaiting <= 1'b1;
-        lead     <= LEAD_BITS'(1);
-      end else if (awaiting && !sending) begin
-        lead <= lead + 1'b1;
-      end
-      if (awaiting && !sending && (records_go || lead == LEAD_BITS'(RECORD_LEAD))) begin
-        sending <= 1'b1;
-        tone    <= '0;
-      end else if (sending) begin
-        tone <= tone + 1'b1;
-        if (tone == TONE_BITS'(TONES - 1)) begin
-          sending  <= 1'b0;
-          awaiting <= 1'b0;
-        end
-      end
-    end
-  end
+  tbx_record_pacer #(
+      .TONES      (TONES),
+      .RECORD_LEAD(RECORD_LEAD)
+  ) u_pacer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .take    (frame_take),
+      .go      (records_go),
+      .awaiting(awaiting),
+      .lead    (lead),
+      .sending (sending),
+      .tone    (tone)
+  );
 
   always_ff @(posedge clk) begin
     if (frame_take) begin
