@@ -719,3 +719,84 @@ Capture timing
 The per-tone capture region shares the capture memory with the drain. It is busy from cycle c_d - 4 to cycle t_r of every drain. An access to the region completes within 4 cycles of its access phase when the region is not busy, and within 4 cycles of the end of the busy span otherwise, so it never waits more than T/2 + 32 cycles. A read returns the values after every window that capture has taken before the access completes.
 
 The triggers, truncations and lost events of a window are counted by cycle t_r of its drain, and aborted pulses in cycle c_d + 1 of the clearing window. A coincident window is counted by cycle t_r of the drain that marks it. Sent and vetoed events are counted as the event frame is read from its bank, by the cycle in which its trailer enters the FIFO.
+
+Square-wave excitation and crest-factor control
+-----------------------------------------------
+
+The CORDIC tone can be replaced by a square wave, which needs only the signs of each tone's cosine and sine. A square wave carries more power and a higher composite peak than a sine, so the block also gives every tone a seeded phase dither (the phase plan), measures the peak and power of every window at the DAC (the crest meter), and can try several dither seeds and keep the one whose peak is lowest (the search). The plan, the meter and the search work in both excitation modes. With the excitation mode SINE, the plan off and no search running, every frame, register value and landing is as it would be without them, and the meter only observes.
+
+Excitation mode
+~~~~~~~~~~~~~~~
+
+The excitation mode (``EXCITATION``) is SINE or SQUARE and is the same for every tone. It is a setting and follows the rules of Settings changes: while the engine is idle and no settings are pending, a write that completes in channel sample m applies from generator index m + 1, and otherwise it is held and lands at the first window start at or after the write's decision index, with a new epoch, together with any other pending settings. Every window therefore has one mode. The mode in force for generator index g decides the lane values and the reference signs of every tone at g.
+
+A write of ``EXCITATION`` is rejected unless ``TRACK_MODE`` is OFF and the loop is off (as for ``SWEEP_CONTROL.GO``), because the loop's calibrations eta_t belong to one mode. ``TRACK_MODE`` written with RUN or HOLD is rejected while an excitation write is held, which is from a held write of ``EXCITATION`` until the landing of the settings it joined. The same holds for sweep calibrations and capture thresholds: a resonance circle measured in one mode does not fit the other, so measure them again after a change of mode.
+
+Square generator
+~~~~~~~~~~~~~~~~
+
+In SQUARE mode the lane forms tone t from the angle theta of Phase accumulator (with the plan's dither below, if any) instead of the CORDIC output:
+
+* sc = theta[15] xor theta[14], ss = theta[15],
+* I = -L if sc else +L, Q = -L if ss else +L, with L = 24.
+
+The lane value is (I x 2^(7-a), Q x 2^(7-a)) when the tone is enabled and the generator runs, and zero otherwise, as for a CORDIC tone, and sc and ss are the tone's reference signs whether or not the tone is enabled. So each tone's generator still supplies its own reference, and the demodulators work as in Demodulation. The duty is exactly 50%, since theta[15] and theta[15] xor theta[14] are each set for half of the angles. Values and signs of both modes leave the lanes at the same stage, so the mode in force for generator index g applies to every tone at g, and a switch lands on one channel sample in every lane.
+
+A square wave of level L has a fundamental of amplitude 4L/pi = 30.6 against the CORDIC's 31 (-0.12 dB), and harmonics of order -3, +5, -7, ... (complex, relative to the tone's frequency) with 1/|n| of the fundamental's amplitude. For the same fundamental it carries pi^2/8 (0.9 dB) more power than a sine, and with L = 24 against the CORDIC's amplitude it carries 0.79 dB more per tone. Demodulated by its own reference a square tone gives 2L per sample in a flat channel, of which only 8/pi^2 comes from its own frequency.
+
+Square-mode tone sets
+~~~~~~~~~~~~~~~~~~~~~
+
+Square excitation demodulated by a square reference couples tone A into tone B whenever n w_A = m w_B (mod N) for an excitation harmonic n of A and a reference harmonic m of B (n, m in 1, -3, 5, -7, ...), with weight 1/|n m|. Tone B sees tone A when A sits in B's channel or in a neighbouring channel, where the 2x-oversampled banks map A's word w to w + N/2. A square-mode tone set is free of collisions when no such pair with |n m| <= 15 meets for any two tones (A = B included, for n different from m), taking A's word as it is and, for the tones of the two neighbouring channels, plus N/2, all modulo N. This covers the rule of the first release (n = 1 or m = 1) and the pairs it missed, such as (3, 3) and (3, 5). A pair that meets adds a fixed pickup, a bias in B's I and Q, but no noise.
+
+A tone's own harmonics also leave the chip at other RF frequencies, where they can fall inside another resonator's line and come back into the tone's I and Q with weight up to 1/9. No rule on the words removes that crosstalk. It is a limitation of square mode.
+
+Phase plan
+~~~~~~~~~~
+
+The plan has an enable and a 32-bit seed (not zero). While a plan with the enable set is in force, every staging pass (a commit, a sweep step, a tracking pass, the return to OFF, a search candidate) stages each tone with the phase offset
+
+* o' = (o + d_t) mod 2^16
+
+in place of its table offset o, where d_t is the top 16 bits of x_(t+1), x_0 is the seed and x_(k+1) = xs(x_k) is one step of the xorshift32 generator:
+
+* x = x xor (x << 13), then x = x xor (x >> 17), then x = x xor (x << 5), all on 32 bits.
+
+The pass steps the generator once per tone in tone order, so d_t depends only on the seed and the tone number, and the reduced build's tones have the dither of the product's first 64 tones. The table is not changed and reads back as written.
+
+``PLAN_NEXT`` and ``PLAN_NEXT_SEED`` hold the next plan. ``COMMIT`` gains a PLAN bit, which copies them into the pending plan as NEW_N copies ``N_NEXT``. A commit may combine SWAP, NEW_N and PLAN, and a commit with PLAN alone restages the active bank with N = ``N_ACTIVE`` and the pending plan. A commit without PLAN keeps the plan in force as its pending plan. At the landing the pending plan becomes the plan in force (``PLAN_ACTIVE``), the epoch increments, and the windows around the landing carry reconfiguration like any change. Every staging pass stages with the pending plan, which equals the plan in force except from a commit with PLAN (or a search candidate) until its landing, so sweep steps, tracking passes and the return to OFF keep each tone's dither. A commit with PLAN is a commit for every other rule: it cancels a tracking change in flight, and its landing clears the loop state and sets the window's clear tag.
+
+The plan is off with seed 1 after reset, in ``PLAN_NEXT`` and in force.
+
+Crest meter
+~~~~~~~~~~~
+
+The crest meter (``tbx_crest``) watches the synthesis bank's output. The window that starts at generator index s with length N covers the output samples y[8s] to y[8(s + N) - 1], the 8N samples that come from generator indices s to s + N - 1 (Synthesis bank), which the DAC port carries in channel samples s + 17 to s + N + 16. For each window the meter forms, with yr[n] the value of Synthesis bank before the output saturation (yr[n] = rnd(sum over i of g[r + 8i] x v_(M-i)[(r + 8i) mod 16], 14), so y[n] = sat16(yr[n]) part by part):
+
+* the peak P, the largest of |re(yr[n])| and |im(yr[n])| over the window, a 20-bit unsigned number, so a peak beyond full scale is seen,
+* the power E, the sum over the window of re(y[n])^2 + im(y[n])^2 of the saturated DAC words, a 50-bit unsigned number, exact for every legal N (8 x 65,534 x 2 x 2^30 is below 2^50),
+* the saturated DAC samples D_s, the number of samples n of the window at which re(yr[n]) or im(yr[n]) lies outside the 16-bit range,
+* the channel-sum saturations C_s, the number of generator indices g from s to s + N - 1 at which any channel X_c[g] is clipped (Channel sum).
+
+The sum D_s + C_s is the window's saturations. The per-component crest factor of the window is P / sqrt(E / (2 x 8N)), which the host computes.
+
+A window is reported when its finish (a boundary or a stop's boundary, or a restart at the boundary) follows its start with no abort between them. At the report the meter's registers take P, E, D_s, C_s and the window's timestamp (bits [31:0] of the descriptor's timestamp, the counter C in the first cycle of channel sample s), in the first cycle of channel sample s + N + 24, so a read that completes in that cycle or later returns them. A window discarded by a restart that is not at its boundary (an abort) is not reported, and neither is any window that has not been reported by a counter load's cycle t_L, nor one that starts before t_L and would end after it. A stop lets the running window end at its boundary, so that window is reported. The DAC port's zeros after a load, and the idle lanes' zeros, never belong to a reported window.
+
+At each report the sticky maximum peak takes max(sticky, P). A write of ``CREST_MAX_PEAK`` sets it to zero. A report in the cycle of that write leaves it at P. A report with P above the peak limit (``CREST_LIMIT``) increments ``CREST_OVERS`` and sets the sticky status bit OVER in ``CREST_STATUS``. Every report increments ``CREST_WINDOWS``. The reset values are zero for the results, the sticky peak and the counters, and 32,767 for the limit, so that by default a window counts when its peak lies beyond full scale.
+
+Search
+~~~~~~
+
+The search tries M plans (``SEARCH_COUNT``, 1 to 16) and keeps the one whose window is best. Candidate c (0 to M - 1) is the plan with the enable set and the seed b + c modulo 2^32, with b the base seed (``SEARCH_BASE``). A GO whose seeds would include zero is rejected, which is b = 0 or b > 2^32 - M.
+
+GO, when accepted in cycle t0, copies M and b and starts candidate 0 as a commit with PLAN alone completed in cycle t0, with the candidate's plan as the pending plan. Candidate 0 lands at the first window start at or after the decision index of the cycle in which its staging pass completes, as a commit does. The staging pass of candidate c + 1 starts when candidate c lands, as for a sweep step (Sweep), and the candidate is armed in the first cycle in which its pass has completed and one window start has been counted after that landing, exactly as a sweep step with K = 2. Each candidate therefore holds for exactly two windows when its pass completes within a window, which it always does (a pass takes T/2 + 20 channel samples, at most 532): the landing window, whose DAC output still holds the previous candidate's tail, and the measured window, which starts at the first window start after the landing and is one steady period of the candidate's composite. Each landing increments the epoch and clears the loop and capture state like any landing of a commit.
+
+The search takes a meter report as the measurement of candidate c when its timestamp is the timestamp of c's measured window. Candidates are ranked first by their saturations D_s + C_s and then by peak P. The first measured candidate is the best so far, and a later one replaces it only when it is strictly better, so ties keep the earlier candidate. A candidate that saturates therefore never wins over one that does not, and a trimmed peak cannot look low.
+
+At the report of candidate M - 1, the search commits the best candidate: its staging pass starts as a commit with PLAN alone completed in the report cycle, with the best's plan, and it lands at the first window start at or after the decision index of the cycle in which the pass completes. When the best is candidate M - 1 itself, nothing is committed and it stays. The search is running from the cycle after GO to the first cycle of the channel sample of the best's landing, or to the cycle after the last report when the last candidate stays, and it is then done.
+
+A STOP (``SEARCH_CONTROL``), an engine stop that is accepted, a restart that is accepted, or a counter load (in cycle t_L) ends the search early. From that cycle the search stages nothing more, neither a candidate nor the best, and ranks no more reports. A candidate whose pass has started is a committed change: it still lands, at the first window start at or after the decision index of its pass's completion (after an engine stop, the next start from idle), and the search is running until the first cycle of the channel sample of that landing. With no candidate pending, the search stops running in the cycle after the one that ends it. It is then ended, with the best so far in its status. The plan in force is the last candidate that landed, not the best.
+
+While a search runs, ``COMMIT``, ``SWEEP_CONTROL.GO``, ``TRACK_MODE`` and ``EXCITATION`` writes are rejected, and GO is rejected while a search runs, while a change is pending, while a sweep runs, while ``TRACK_MODE`` is not OFF or the loop is on, and while the engine is not running. Settings writes (``HEADROOM``, ``FE_CONTROL``, ``IQ_GAIN``, ``IQ_PHASE``, ``CAPTURE_MODE``) are accepted and land by their own rules, and a settings landing at a candidate's landing start increments the epoch once. ``STATUS`` shows each candidate's pass and landing as a pending change with neither pending swap nor pending new N, as for a sweep step.
+
+At N = 1,024 and T = 1,024 a candidate's report comes 2N + 24 channel samples after its landing, and the best's pass completes about 560 channel samples after the last report, so a search of M candidates ends about (2M + 1) N channel samples after GO.

@@ -113,11 +113,11 @@ When a request meets more than one rule, the first row of the table below that a
      - Error bit
    * - unmapped address, address not a multiple of 4, write to a read-only register, or ``pstrb`` not all ones on a write
      - ``ADDRESS``
-   * - ``CONTROL`` or ``SWEEP_CONTROL`` with both bits together, ``COMMIT`` with neither bit, or ``SWEEP_K`` or ``SWEEP_COUNT`` written with a value below 1 or above 65,535
+   * - ``CONTROL`` or ``SWEEP_CONTROL`` with both bits together, ``COMMIT`` with none of its three bits, or ``SWEEP_K`` or ``SWEEP_COUNT`` written with a value below 1 or above 65,535
      - ``VALUE_REJECTED``
    * - ``N_NEXT`` written with a value below 1,024, above 65,535, or odd
      - ``N_ILLEGAL``
-   * - ``COMMIT`` while a sweep runs, or ``SWEEP_CONTROL.GO`` while a sweep runs, while a change is pending, or while the engine is not running
+   * - ``COMMIT`` while a sweep or a search runs, or ``SWEEP_CONTROL.GO`` while a sweep or a search runs, while a change is pending, or while the engine is not running
      - ``SWEEP_REJECTED``
    * - ``COMMIT`` while a change is pending
      - ``COMMIT_REJECTED``
@@ -193,7 +193,7 @@ Register map
      - ``COMMIT``
      - WO
      - 0
-     - [0] SWAP, [1] NEW_N; reads as zero
+     - [0] SWAP, [1] NEW_N, [2] PLAN; reads as zero
    * - 0x024
      - ``EPOCH``
      - RO
@@ -584,7 +584,7 @@ Tracking requests that are rejected
      - Error bit
    * - ``TRACK_MODE`` written with mode 3, or ``TRACK_STEP`` written with a maximum step of 0
      - ``VALUE_REJECTED``
-   * - ``TRACK_MODE`` written with RUN or HOLD while a sweep runs, or ``SWEEP_CONTROL.GO`` while ``TRACK_MODE`` is not OFF or the loop is on
+   * - ``TRACK_MODE`` written with RUN or HOLD while a sweep runs or while an excitation write is held, ``TRACK_MODE`` written with any mode while a search runs, or ``SWEEP_CONTROL.GO`` while ``TRACK_MODE`` is not OFF or the loop is on
      - ``SWEEP_REJECTED``
    * - ``TRACK_MODE`` written with OFF while the loop is on and a change is pending, or with RUN or HOLD while the return to OFF is pending
      - ``COMMIT_REJECTED``
@@ -771,6 +771,196 @@ Capture requests that meet
      - the oldest event frame that has not started is dropped whole and counted in ``CAPTURE_DROPS``
    * - reset in mid-capture
      - every capture register, counter and tone state returns to its reset value, and no event frame is sent
+
+Crest registers
+---------------
+
+The excitation mode, the phase plan, the crest meter and the search have their own page at 0x300 to 0x37F. Their rules are in the datapath chapter under Square-wave excitation and crest-factor control. Other offsets of the page are unmapped.
+
+.. list-table:: Crest registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x300
+     - ``EXCITATION``
+     - RW
+     - 0
+     - [0] mode (0 SINE, 1 SQUARE); reads the mode written last
+   * - 0x304
+     - ``EXCITATION_STATUS``
+     - RO
+     - 0
+     - [0] mode in force, [1] excitation write held
+   * - 0x308
+     - ``PLAN_NEXT``
+     - RW
+     - 0
+     - [0] enable of the next plan
+   * - 0x30C
+     - ``PLAN_NEXT_SEED``
+     - RW
+     - 1
+     - [31:0] seed of the next plan, not zero
+   * - 0x310
+     - ``PLAN_ACTIVE``
+     - RO
+     - 0
+     - [0] enable of the plan in force
+   * - 0x314
+     - ``PLAN_ACTIVE_SEED``
+     - RO
+     - 1
+     - [31:0] seed of the plan in force
+   * - 0x320
+     - ``CREST_TIME``
+     - RO
+     - 0
+     - timestamp [31:0] of the last reported window
+   * - 0x324
+     - ``CREST_PEAK``
+     - RO
+     - 0
+     - [19:0] peak P of the last reported window
+   * - 0x328
+     - ``CREST_POWER_LO``
+     - RO
+     - 0
+     - power E [31:0] of the last reported window
+   * - 0x32C
+     - ``CREST_POWER_HI``
+     - RO
+     - 0
+     - [17:0] power E [49:32] of the last reported window
+   * - 0x330
+     - ``CREST_DAC_SATS``
+     - RO
+     - 0
+     - [19:0] saturated DAC samples D_s of the last reported window
+   * - 0x334
+     - ``CREST_CSUM_SATS``
+     - RO
+     - 0
+     - [19:0] channel-sum saturations C_s of the last reported window
+   * - 0x338
+     - ``CREST_WINDOWS``
+     - RW
+     - 0
+     - reported windows
+   * - 0x33C
+     - ``CREST_MAX_PEAK``
+     - RW
+     - 0
+     - [19:0] sticky maximum peak; any write sets it to zero
+   * - 0x340
+     - ``CREST_LIMIT``
+     - RW
+     - 32,767
+     - [19:0] peak limit
+   * - 0x344
+     - ``CREST_OVERS``
+     - RW
+     - 0
+     - reported windows whose peak exceeds the limit
+   * - 0x348
+     - ``CREST_STATUS``
+     - RW1C
+     - 0
+     - [0] OVER, set by a report whose peak exceeds the limit
+   * - 0x360
+     - ``SEARCH_COUNT``
+     - RW
+     - 1
+     - [4:0] candidate count M (1 to 16)
+   * - 0x364
+     - ``SEARCH_BASE``
+     - RW
+     - 1
+     - [31:0] base seed b
+   * - 0x368
+     - ``SEARCH_CONTROL``
+     - WO
+     - 0
+     - [0] GO, [1] STOP; reads as zero
+   * - 0x36C
+     - ``SEARCH_STATUS``
+     - RO
+     - 0
+     - [0] running, [1] done, [2] ended early, [12:8] candidates measured, [19:16] best candidate c
+   * - 0x370
+     - ``SEARCH_BEST_SEED``
+     - RO
+     - 0
+     - [31:0] seed of the best candidate so far
+   * - 0x374
+     - ``SEARCH_BEST_PEAK``
+     - RO
+     - 0
+     - [19:0] peak P of the best candidate so far
+   * - 0x378
+     - ``SEARCH_BEST_SATS``
+     - RO
+     - 0
+     - [20:0] saturations D_s + C_s of the best candidate so far
+
+``EXCITATION_STATUS`` bit 0 takes its new value in the first cycle of the channel sample of the start at which the mode lands, as ``EPOCH`` does, or in the cycle after a write that applies at once. Bit 1 is set from the cycle after a held write of ``EXCITATION`` until the same cycle of the landing. ``PLAN_ACTIVE`` and ``PLAN_ACTIVE_SEED`` change at a landing in that same cycle. ``STATUS`` bit 9 (settings pending) shows a held excitation write like any other setting.
+
+The meter's result registers all change together, in the first cycle of channel sample s + N + 24 of the reported window. To read one window's results as a set, read ``CREST_WINDOWS`` before and after them and repeat when it has changed. ``CREST_WINDOWS`` and ``CREST_OVERS`` follow the rules of the counters in the register map. A write of ``CREST_STATUS`` clears the bits written as one, and a report in the cycle of the write sets OVER again. The sticky peak and the two counters show a report from the same cycle as the result registers.
+
+``SEARCH_STATUS`` bit 0 is set from the cycle after an accepted GO and clears as the datapath chapter states under Search, in the same cycle as bit 1 or bit 2 sets. GO clears bits 1 and 2, the count of measured candidates and the three best registers. The count of measured candidates and the best registers take each ranked report from the cycle after the report.
+
+Crest requests that are rejected
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Error bit
+   * - ``PLAN_NEXT_SEED`` written with zero, ``SEARCH_COUNT`` written with a value below 1 or above 16, ``SEARCH_CONTROL`` with both bits together, or ``SEARCH_CONTROL.GO`` with a base seed b of zero or above 2^32 - M
+     - ``VALUE_REJECTED``
+   * - ``SEARCH_CONTROL.GO`` while a search runs, while a change is pending, while a sweep runs, while ``TRACK_MODE`` is not OFF or the loop is on, or while the engine is not running
+     - ``SWEEP_REJECTED``
+   * - ``EXCITATION`` written while ``TRACK_MODE`` is not OFF or the loop is on, or while a search runs
+     - ``SWEEP_REJECTED``
+
+These rows come after the capture rows of the table of rejected requests, in the order given. A rejected write changes nothing but its error bit. ``SEARCH_CONTROL`` written with neither bit, and STOP while no search runs, are accepted and do nothing.
+
+Crest requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``EXCITATION`` written while idle, no settings pending
+     - the mode applies from the next generator index, so the next start has it
+   * - ``EXCITATION`` written while running, or while settings are pending
+     - held, and it lands with the other settings at the first start at or after the write's decision index, with a new epoch
+   * - ``TRACK_MODE`` RUN or HOLD written while an excitation write is held
+     - rejected with ``SWEEP_REJECTED``; write it again after the landing
+   * - commit with PLAN while a tracking change is in flight
+     - the tracking change is cancelled as by any commit, and the plan's landing clears the loop
+   * - ``PLAN_NEXT`` or ``PLAN_NEXT_SEED`` written while a change is pending
+     - accepted, and used by the next commit with PLAN
+   * - sweep step or tracking pass while a plan is in force
+     - the pass stages every tone with its dither, so a tone keeps its dither through the sweep and the loop's moves
+   * - GO while a search runs, including between the last candidate's landing and the best's landing
+     - rejected with ``SWEEP_REJECTED``; the running search goes on
+   * - STOP, engine stop, restart or counter load before a candidate's pass starts
+     - the search ends; nothing more is staged
+   * - STOP, engine stop, restart or counter load while a candidate's or the best's pass runs or its change is pending
+     - the change lands as a committed change, and the search ends at that landing; reports after the stop are not ranked
+   * - write of ``CREST_MAX_PEAK`` in the cycle of a report
+     - the sticky peak takes the report's peak
+   * - read of a result register in the cycle of a report
+     - the read returns the reported window's value
+   * - reset in mid-search
+     - the search, the plan, the mode and every crest register return to their reset values
 
 Changes
 -------

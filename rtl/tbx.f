@@ -6,6 +6,7 @@ rtl/tbx_count_jump.sv
 rtl/tbx_desc_fifo.sv
 rtl/tbx_stage.sv
 rtl/tbx_sweep.sv
+rtl/tbx_search.sv
 rtl/tbx_settings.sv
 rtl/tbx_mon_regs.sv
 rtl/tbx_pps_regs.sv
@@ -15,6 +16,7 @@ rtl/tbx_change.sv
 rtl/tbx_main_regs.sv
 rtl/tbx_track_regs.sv
 rtl/tbx_capture_regs.sv
+rtl/tbx_crest_regs.sv
 rtl/tbx_regs.sv
 rtl/tbx_pps.sv
 rtl/tbx_time.sv
@@ -26,6 +28,7 @@ rtl/tbx_csum.sv
 rtl/tbx_split_tree.sv
 rtl/tbx_fft16.sv
 rtl/tbx_synth.sv
+rtl/tbx_crest.sv
 rtl/tbx_adcfe.sv
 rtl/tbx_anly.sv
 rtl/tbx_demod_acc.sv

@@ -113,6 +113,22 @@ package tbx_pkg;
   localparam int unsigned GAIN_SHIFT_MAX = 12;
   localparam int unsigned LENGTH_MIN = 2;
 
+  // Square-wave excitation and crest-factor control
+  // SQUARE_LEVEL is the level L of a square tone before the amplitude shift. The crest meter's
+  // results of a window leave the meter CREST_REPORT_LEAD channel samples after the window's last
+  // generator index, in the second cycle of that channel sample.
+  localparam int unsigned SQUARE_LEVEL = 24;
+  localparam int unsigned SEED_BITS = 32;
+  localparam int unsigned CREST_PEAK_BITS = 20;
+  localparam int unsigned CREST_POWER_BITS = 50;
+  localparam int unsigned CREST_COUNT_BITS = 20;
+  localparam int unsigned CREST_SATS_BITS = CREST_COUNT_BITS + 1;
+  localparam int unsigned CREST_REPORT_LEAD = 23;
+  localparam int unsigned PRESAT_BITS = 20;
+  localparam int unsigned SEARCH_COUNT_BITS = 5;
+  localparam int unsigned SEARCH_MAX = 16;
+  localparam int unsigned SEARCH_INDEX_BITS = 4;
+
   // Flag byte
   localparam int unsigned FLAG_OVERRANGE = 0;
   localparam int unsigned FLAG_CLIP = 1;
@@ -164,6 +180,18 @@ package tbx_pkg;
     logic        on;
     output_sel_e output_sel;
   } capture_tag_t;
+
+  // Excitation mode
+  typedef enum logic {
+    EXCITE_SINE   = 1'b0,
+    EXCITE_SQUARE = 1'b1
+  } excite_e;
+
+  // Phase plan: dither every tone's offset from the seed when enabled
+  typedef struct packed {
+    logic                 enable;
+    logic [SEED_BITS-1:0] seed;
+  } plan_t;
 
   // Samples
   typedef struct packed {
@@ -245,10 +273,12 @@ package tbx_pkg;
     logic                       enable;
   } stage_wr_t;
 
+  // excite: mode in force for the generator index of the current channel sample, held through it
   typedef struct packed {
     logic [WINDOW_BITS-1:0] n_pending;
     logic [DELAY_BITS-1:0]  delay;
     logic                   delay_wr;
+    excite_e                excite;
   } tone_cfg_t;
 
   // Front end settings
@@ -546,6 +576,7 @@ package tbx_pkg;
     logic                   track_landed;
     logic                   track_on;
     capture_tag_t           capture;
+    logic                   load;
   } time_rsp_t;
 
   // Sweep sequencer interface
@@ -581,11 +612,13 @@ package tbx_pkg;
     logic                     write_phase;
     logic                     write_track;
     logic                     write_capture;
+    logic                     write_excite;
     logic [HEADROOM_BITS-1:0] headroom;
     fe_cfg_t                  fields;
     logic                     track;
     logic                     track_clear;
     capture_tag_t             capture;
+    excite_e                  excite;
     seq_state_e               state;
     logic                     landed;
     logic                     cs_first;
@@ -597,11 +630,14 @@ package tbx_pkg;
     fe_cfg_t                  fe_written;
     logic                     track_written;
     capture_tag_t             capture_written;
+    excite_e                  excite_written;
+    logic                     excite_held;
     logic                     pending;
     logic [HEADROOM_BITS-1:0] headroom;
     fe_cfg_t                  fe_cfg;
     logic                     track;
     capture_tag_t             capture;
+    excite_e                  excite;
   } settings_rsp_t;
 
   typedef struct packed {
@@ -673,6 +709,68 @@ package tbx_pkg;
     logic       clip;
     logic       clip_event;
   } synth_out_t;
+
+  // Synthesis bank output samples before the output saturation, for the crest meter
+  typedef struct packed {
+    logic signed [PRESAT_BITS-1:0] im;
+    logic signed [PRESAT_BITS-1:0] re;
+  } presat_t;
+
+  typedef struct packed {presat_t [SAMPLES_PER_CYCLE-1:0] y;} crest_tap_t;
+
+  // Crest meter to register file: the results of one reported window, with report set in the
+  // cycle in which they are valid (held until the next report)
+  typedef struct packed {
+    logic                        report;
+    logic [31:0]                 time_lo;
+    logic [CREST_PEAK_BITS-1:0]  peak;
+    logic [CREST_POWER_BITS-1:0] power;
+    logic [CREST_COUNT_BITS-1:0] dac_sats;
+    logic [CREST_COUNT_BITS-1:0] csum_sats;
+  } crest_report_t;
+
+  // Search sequencer, beside the sweep sequencer in the change control
+  // go: an accepted GO with its count and base; stop: STOP, an accepted engine stop or restart,
+  // or a counter load; measure_time: timestamp of a window start that the search may measure
+  typedef struct packed {
+    logic                         go;
+    logic                         stop;
+    logic [SEARCH_COUNT_BITS-1:0] count;
+    logic [SEED_BITS-1:0]         base;
+    logic                         win_start;
+    logic                         landed;
+    logic [31:0]                  start_time;
+    logic                         staged;
+    crest_report_t                report;
+  } search_req_t;
+
+  // pass: start the staging pass of a plan change with the plan in seed, now
+  // hold: the staged candidate waits for its window slot
+  typedef struct packed {
+    logic                         running;
+    logic                         done;
+    logic                         ended;
+    logic                         pass;
+    logic [SEED_BITS-1:0]         seed;
+    logic                         hold;
+    logic [SEARCH_COUNT_BITS-1:0] measured;
+    logic [SEARCH_INDEX_BITS-1:0] best_index;
+    logic [SEED_BITS-1:0]         best_seed;
+    logic [CREST_PEAK_BITS-1:0]   best_peak;
+    logic [CREST_SATS_BITS-1:0]   best_sats;
+  } search_rsp_t;
+
+  // Crest page to change control
+  // write_excite: an accepted EXCITATION write; search_go: an accepted GO
+  typedef struct packed {
+    logic                         write_excite;
+    excite_e                      excite;
+    plan_t                        plan_next;
+    logic                         search_go;
+    logic                         search_stop;
+    logic [SEARCH_COUNT_BITS-1:0] search_count;
+    logic [SEED_BITS-1:0]         search_base;
+  } crest_page_ctl_t;
 
   // Error bits of the ERROR register
   localparam int unsigned ERROR_BITS = 8;

@@ -30,7 +30,11 @@ module tbx_regs
     input  track_status_t                  track_status,
     output capture_ctl_t                   capture_ctl,
     input  capture_status_t                capture_status,
-    input  event_status_t                  event_status
+    input  event_status_t                  event_status,
+    // PLACEHOLDER: the crest page takes the meter's reports
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  crest_report_t                  crest_report
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -582,6 +586,7 @@ module tbx_regs
   assign tone_cfg.n_pending = change_rsp.n_pending;
   assign tone_cfg.delay     = main_ctl.delay;
   assign tone_cfg.delay_wr  = main_ctl.delay_wr;
+  assign tone_cfg.excite    = EXCITE_SINE;  // PLACEHOLDER: the excitation mode in force
 
   // Drive the loop
   // A region access is held from its first access cycle to the cycle of region_done.

@@ -12,6 +12,7 @@ module tbx_synth
   import tbx_pkg::conv_word_t;
   import tbx_pkg::csum_out_t;
   import tbx_pkg::synth_out_t;
+  import tbx_pkg::crest_tap_t;
   import tbx_proto_pkg::PROTO;
   import tbx_proto_pkg::PROTO_TAPS;
 #(
@@ -22,9 +23,13 @@ module tbx_synth
     input  logic  clk,
     input  logic  rst_n,
     input  tick_t tick,
-    input  req_t  in,
-    output rsp_t  out
+    input  req_t       in,
+    output rsp_t       out,
+    output crest_tap_t tap
 );
+
+  assign tap = '0;  // PLACEHOLDER: samples before the output saturation
+
 
   localparam int unsigned TAPS = PROTO_TAPS / DECIMATION;
   localparam int unsigned LANES = SAMPLES_PER_CYCLE;

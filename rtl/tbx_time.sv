@@ -567,6 +567,7 @@ module tbx_time
   assign rsp.track_landed    = track_landed;
   assign rsp.track_on        = track_on_now;
   assign rsp.capture         = capture;
+  assign rsp.load            = loaded;
 
   // Qualify the pulses
   tbx_pps #(

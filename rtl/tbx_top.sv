@@ -93,6 +93,8 @@ module tbx_top
   logic       [     SEQ_BITS-1:0] event_seq;
   logic                           event_take;
   event_stream_t                  event_stream;
+  crest_tap_t                     crest_tap;
+  crest_report_t                  crest_report;
 
   // Reset release
   tbx_reset_sync u_reset_sync (
@@ -150,7 +152,8 @@ module tbx_top
       .track_status(track_status),
       .capture_ctl(capture_ctl),
       .capture_status(capture_status),
-      .event_status(event_status)
+      .event_status(event_status),
+      .crest_report(crest_report)
   );
 
   tbx_time #(
@@ -211,10 +214,24 @@ module tbx_top
       .rst_n(rst_sync_n),
       .tick (tick),
       .in   (csum_out),
-      .out  (synth_out)
+      .out  (synth_out),
+      .tap  (crest_tap)
   );
 
   assign dac_data = synth_out.dac;
+
+  // Crest meter on the synthesis bank's output
+  tbx_crest #(
+      .CFG(CFG)
+  ) u_crest (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .tick     (tick),
+      .gen_ctl  (gen_ctl),
+      .csum_clip(csum_out.clip),
+      .tap      (crest_tap),
+      .report   (crest_report)
+  );
 
   // Analysis path
   tbx_adcfe #(
