@@ -14,6 +14,9 @@ DELAY_RESET = 44
 N_RESET = 65520
 PHASE_MOD = 1 << 16
 VALUE_BITS = 13
+SQUARE_LEVEL = 24
+SINE = 0
+SQUARE = 1
 LANE_VALUE_BITS = 2 * VALUE_BITS
 # Sidebands of generator indices this close to a reset or delay write are left unchecked,
 # because where the cut falls depends on the write latency of the delay line.
@@ -59,13 +62,16 @@ class Scenario:
         self.delay = DELAY_RESET
         self.n_pending = N_RESET
         self.running = False
+        self.excite = SINE
 
     def add(self, count, win_start_at=(), land_at=(), marker_rate=0.08, clip_rate=0.05,
-            track_land_at=()):
+            track_land_at=(), excite_at=None):
         for offset in range(count):
             start = offset in win_start_at
             if start:
                 self.running = True
+            if excite_at and offset in excite_at:
+                self.excite = excite_at[offset]
             sample = {
                 "run": self.running,
                 "win_start": start,
@@ -78,6 +84,7 @@ class Scenario:
                 "csum": self.rng.random() < clip_rate,
                 "synth": self.rng.random() < clip_rate,
                 "n_pending": self.n_pending,
+                "excite": self.excite,
             }
             self.samples.append(sample)
 
@@ -153,7 +160,37 @@ def build(tones, rng):
     scenario.add(300, win_start_at={0})
     scenario.stop()
     scenario.add(50)
+
+    # Square mode set while idle, then back to SINE at a start and to SQUARE at another
+    scenario.add(20, excite_at={10: SQUARE})
+    scenario.stage_tones(2 * scenario.here() + 1, random_params(rng, tones, 1024))
+    scenario.n_pending = 1024
+    scenario.add(100)
+    first = scenario.here()
+    scenario.add(1024, win_start_at={0}, land_at={0})
+    scenario.add(1024, win_start_at={0}, excite_at={0: SINE})
+    scenario.stage_tones(2 * (first + 2048 + 400) + 1, random_params(rng, tones, 1040))
+    scenario.n_pending = 1040
+
+    # Switches inside a window, and one together with a landing of new N
+    scenario.add(1024, win_start_at={0}, excite_at={0: SQUARE, 517: SINE, 518: SQUARE, 801: SINE})
+    scenario.add(1040, win_start_at={0}, land_at={0}, excite_at={0: SQUARE})
+
+    # A restart that switches, a stop, and a switch while idle
+    scenario.add(400, win_start_at={0}, excite_at={0: SINE})
+    scenario.add(300, win_start_at={0}, excite_at={0: SQUARE})
+    scenario.stop()
+    scenario.add(100, excite_at={40: SINE, 41: SQUARE})
+    scenario.add(500, win_start_at={0})
+    scenario.stop()
+    scenario.add(50, excite_at={20: SINE})
     return scenario
+
+
+def square(theta):
+    sc = ((theta >> 15) ^ (theta >> 14)) & 1
+    ss = (theta >> 15) & 1
+    return (-SQUARE_LEVEL if sc else SQUARE_LEVEL), (-SQUARE_LEVEL if ss else SQUARE_LEVEL)
 
 
 def simulate(scenario):
@@ -196,7 +233,7 @@ def simulate(scenario):
                 continue
             theta = (phase[tone] + offset) % PHASE_MOD
             sample_angles.append(theta)
-            i, q = cordic(theta)
+            i, q = square(theta) if sample["excite"] == SQUARE else cordic(theta)
             sample_signs.append((int(i < 0), int(q < 0)))
             if sample["run"] and enable:
                 sample_values.append((i << (7 - amp), q << (7 - amp)))
@@ -283,7 +320,8 @@ def write_cycles(scenario, values, signs, angles, path):
                 stage = (1 << 62) | (tone << 52) | (wq << 36) | (wr << 20) | (offset << 4)
                 stage |= (amp << 1) | enable
             delay_wr = int(cycle in scenario.delay_writes)
-            config = (sample["n_pending"] << 9) | (delay_at[cycle] << 1) | delay_wr
+            config = (sample["n_pending"] << 10) | (delay_at[cycle] << 2) | (delay_wr << 1)
+            config |= sample["excite"]
             clips = (sample["csum"] << 1) | sample["synth"]
 
             # Lane values of generator index index - LAT_TONE
@@ -356,6 +394,8 @@ def main():
     check_phase()
     print(f"gen_vectors: simulating {len(scenario.samples)} channel samples")
     values, signs, angles = simulate(scenario)
+    square_samples = sum(sample["excite"] == SQUARE for sample in scenario.samples)
+    print(f"gen_vectors: {square_samples} channel samples in SQUARE mode")
     cycles = write_cycles(scenario, values, signs, angles, args.out / "cycles.txt")
     print(f"gen_vectors: wrote {cycles} cycles to {args.out}")
 

@@ -141,7 +141,8 @@ module tb_tone;
     tone_cfg = '{
         n_pending: WINDOW_BITS'(N_RESET),
         delay: DELAY_BITS'(DELAY_RESET),
-        delay_wr: 1'b0
+        delay_wr: 1'b0,
+        excite: EXCITE_SINE
     };
     clips = '0;
     theta = '0;

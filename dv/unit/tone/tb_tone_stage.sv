@@ -35,6 +35,7 @@ module tb_tone_stage
     logic [WINDOW_BITS-1:0]              offset;
     logic                                stage_track;
     logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
+    plan_t                               plan;
   } table_req_t;
 
   typedef struct packed {
