@@ -1,9 +1,11 @@
-// PLACEHOLDER: crest meter, to be written
+// Crest meter
 
 module tbx_crest
   import tbx_pkg::*;
 #(
+    /* verilator lint_off UNUSEDPARAM */
     parameter cfg_t CFG = CFG_PRODUCT
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -13,5 +15,345 @@ module tbx_crest
     input  crest_tap_t    tap,
     output crest_report_t report
 );
-  assign report = '0;
+
+  localparam int unsigned LANES = SAMPLES_PER_CYCLE;
+  localparam int unsigned PARTS = 2 * LANES;
+  localparam int unsigned WORD_BITS = 32;
+  localparam int unsigned POWER_HIGH_BITS = CREST_POWER_BITS - WORD_BITS;
+  localparam int unsigned OVER_BITS = $clog2(LANES + 1);
+
+  // Squares as the synthesis bank forms its products, kept as high * 2^SQUARE_FRAC + low
+  localparam int unsigned SQUARE_SPLIT = 8;
+  localparam int unsigned SQUARE_FRAC = 14;
+  localparam int unsigned SQUARE_HIGH_BITS = 21;
+  localparam int unsigned SQUARE_LOW_BITS = SQUARE_FRAC + 2;
+  localparam int unsigned CYCLE_POWER_BITS = 2 * SAMPLE_BITS - 1 + $clog2(PARTS);
+  localparam int unsigned CYCLE_HIGH_BITS = CYCLE_POWER_BITS - SQUARE_FRAC;
+
+  // Cycles from the registered tap to the accumulators
+  localparam int unsigned ACC_STAGE = 6;
+  localparam int unsigned SAMPLE_STAGE = 1;
+  localparam int unsigned PEAK_TREE_STAGE = 4;
+  localparam int unsigned PEAK_DELAY = ACC_STAGE - PEAK_TREE_STAGE;
+  localparam int unsigned OVER_DELAY = ACC_STAGE - SAMPLE_STAGE;
+
+  // Channel samples from a generator index to its DAC word, its accumulator cycle and its csum
+  // clip, which follows the channel sum by one channel sample
+  localparam int unsigned DAC_LEAD = LAT_TONE + LAT_CSUM + LAT_SYNTH;
+  localparam int unsigned MARK_STAGES = DAC_LEAD + ACC_STAGE / 2;
+  localparam int unsigned CLIP_STAGE = LAT_TONE + LAT_CSUM + 1;
+
+  // Cycles from a finish at the accumulators to the report
+  localparam int unsigned REPORT_DELAY = 2 * (CREST_REPORT_LEAD - MARK_STAGES);
+
+  typedef logic [CREST_PEAK_BITS-1:0] magnitude_t;
+  typedef logic signed [SAMPLE_BITS-1:0] sample_t;
+
+  typedef struct packed {
+    logic start;
+    logic finish;
+    logic abort_win;
+    logic clip;
+  } mark_t;
+
+  typedef struct packed {
+    logic signed [SQUARE_HIGH_BITS-1:0] high;
+    logic [SQUARE_LOW_BITS-1:0]         low;
+  } square_sum_t;
+
+  typedef struct packed {
+    logic [31:0]                 time_lo;
+    logic [CREST_PEAK_BITS-1:0]  peak;
+    logic [CREST_POWER_BITS-1:0] power;
+    logic [CREST_COUNT_BITS-1:0] dac_sats;
+    logic [CREST_COUNT_BITS-1:0] csum_sats;
+  } result_t;
+
+  crest_tap_t                           tap_q;
+  sample_t                              part_value    [PARTS];
+  magnitude_t                           part_magnitude[PARTS];
+  logic       [      OVER_BITS-1:0]     over_count;
+  logic       [      OVER_BITS-1:0]     over_delay    [OVER_DELAY];
+  magnitude_t                           peak_four     [4];
+  magnitude_t                           peak_two      [2];
+  magnitude_t                           peak_delay    [PEAK_DELAY+1];
+  square_sum_t                          square_tree;
+  square_sum_t                          square_sum;
+  logic       [CYCLE_POWER_BITS-1:0]    cycle_power;
+
+  mark_t                                mark          [MARK_STAGES];
+  mark_t                                mark_now;
+  logic                                 begin_window;
+  logic                                 close_window;
+  logic                                 window_done;
+  logic                                 window_open;
+  logic                                 take;
+  logic       [          WORD_BITS-1:0] stamp_next;
+  logic                                 stamp_waiting;
+  logic       [          WORD_BITS-1:0] stamp_open;
+
+  logic       [          WORD_BITS-1:0] power_low;
+  logic                                 power_carry;
+  logic       [    POWER_HIGH_BITS-1:0] power_high;
+  logic       [          WORD_BITS:0]   power_low_next;
+  magnitude_t                           peak_run;
+  logic       [   CREST_COUNT_BITS-1:0] dac_sats_run;
+  logic       [   CREST_COUNT_BITS-1:0] csum_sats_run;
+
+  result_t                              closed;
+  logic       [       REPORT_DELAY-1:0] done_delay;
+  result_t                              held;
+  logic                                 report_pulse;
+  logic                                 unused;
+
+  function automatic logic [OVER_BITS-1:0] count_over(input crest_tap_t samples);
+    logic [OVER_BITS-1:0] count;
+    count = '0;
+    for (int q = 0; q < LANES; q++) begin
+      if (clips(wide_sample_t'(samples.y[q].re)) || clips(wide_sample_t'(samples.y[q].im))) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  assign unused = ^{
+          tick.count[TIME_BITS-1:WORD_BITS],
+          tick.parity,
+          tick.settled,
+          gen_ctl.track_land,
+          gen_ctl.run,
+          gen_ctl.land,
+          gen_ctl.marker.clip
+      };
+
+  // Take the tap into the DAC port's cycle
+  always_ff @(posedge clk) begin
+    tap_q <= tap;
+  end
+
+  // Saturate, take magnitudes and count samples outside 16 bits
+  for (genvar q = 0; q < LANES; q++) begin : g_lane
+    always_ff @(posedge clk) begin
+      part_value[2*q] <= clamp(wide_sample_t'(tap_q.y[q].re));
+      part_value[2*q+1] <= clamp(wide_sample_t'(tap_q.y[q].im));
+      part_magnitude[2*q] <= magnitude_t'(tap_q.y[q].re[PRESAT_BITS-1] ? -tap_q.y[q].re :
+                                          tap_q.y[q].re);
+      part_magnitude[2*q+1] <= magnitude_t'(tap_q.y[q].im[PRESAT_BITS-1] ? -tap_q.y[q].im :
+                                            tap_q.y[q].im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    over_count <= count_over(tap_q);
+  end
+
+  // Find the largest magnitude of the cycle
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 4; i++) begin
+      peak_four[i] <= (part_magnitude[2*i] > part_magnitude[2*i+1]) ? part_magnitude[2*i] :
+          part_magnitude[2*i+1];
+    end
+    for (int i = 0; i < 2; i++) begin
+      peak_two[i] <= (peak_four[2*i] > peak_four[2*i+1]) ? peak_four[2*i] : peak_four[2*i+1];
+    end
+    peak_delay[0] <= (peak_two[0] > peak_two[1]) ? peak_two[0] : peak_two[1];
+    for (int i = 1; i <= PEAK_DELAY; i++) begin
+      peak_delay[i] <= peak_delay[i-1];
+    end
+  end
+
+  // Delay the over-range count to the accumulators
+  always_ff @(posedge clk) begin
+    over_delay[0] <= over_count;
+    for (int i = 1; i < OVER_DELAY; i++) begin
+      over_delay[i] <= over_delay[i-1];
+    end
+  end
+
+  // Square the saturated words and add the eight squares
+  tbx_split_tree #(
+      .PRODUCTS (PARTS),
+      .DATA_BITS(SAMPLE_BITS),
+      .COEF_BITS(SAMPLE_BITS),
+      .SPLIT    (SQUARE_SPLIT),
+      .FRAC     (SQUARE_FRAC),
+      .HIGH_BITS(SQUARE_HIGH_BITS)
+  ) u_square_tree (
+      .clk     (clk),
+      .data    (part_value),
+      .coef    (part_value),
+      .sum_high(square_tree.high),
+      .sum_low (square_tree.low)
+  );
+
+  always_ff @(posedge clk) begin
+    square_sum <= square_tree;
+  end
+
+  // Move the carries of the low half into the high half
+  always_ff @(posedge clk) begin
+    cycle_power[SQUARE_FRAC-1:0] <= square_sum.low[SQUARE_FRAC-1:0];
+    cycle_power[CYCLE_POWER_BITS-1:SQUARE_FRAC] <= CYCLE_HIGH_BITS'(
+        square_sum.high + SQUARE_HIGH_BITS'(square_sum.low[SQUARE_LOW_BITS-1:SQUARE_FRAC]));
+  end
+
+  // Delay the markers and the csum clip to the accumulators, one stage per channel sample
+  // A load drops every marker in flight, so no window that started before it is reported.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark <= '{default: '0};
+    end else if (tick.load) begin
+      mark <= '{default: '0};
+    end else if (tick.cs_first) begin
+      mark[0] <= '{
+          start: gen_ctl.marker.start,
+          finish: gen_ctl.marker.finish,
+          abort_win: gen_ctl.marker.abort_win,
+          clip: 1'b0
+      };
+      for (int i = 1; i < MARK_STAGES; i++) begin
+        mark[i] <= mark[i-1];
+      end
+      mark[CLIP_STAGE].clip <= csum_clip;
+    end
+  end
+
+  // Open and close windows in the first cycle of each index
+  assign mark_now = tick.cs_first ? mark[MARK_STAGES-1] : '0;
+  assign begin_window = mark_now.start;
+  assign close_window = mark_now.finish || mark_now.abort_win;
+  assign window_done = mark_now.finish && window_open;
+  assign take = begin_window || (window_open && !close_window);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open <= 1'b0;
+    end else if (tick.load) begin
+      window_open <= 1'b0;
+    end else begin
+      window_open <= take;
+    end
+  end
+
+  // Stamp the start and hand the stamp over when the window opens
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_waiting <= 1'b0;
+    end else if (tick.load) begin
+      stamp_waiting <= 1'b0;
+    end else if (tick.cs_first && gen_ctl.win_start) begin
+      stamp_waiting <= 1'b1;
+    end else if (begin_window) begin
+      stamp_waiting <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tick.cs_first && gen_ctl.win_start) begin
+      stamp_next <= tick.count[WORD_BITS-1:0];
+    end
+    if (begin_window) begin
+      stamp_open <= stamp_next;
+    end
+  end
+
+  // Accumulate the window
+  // The carry of the low word enters the high word a cycle later, and the last carry is added
+  // when the window closes.
+  assign power_low_next = (WORD_BITS + 1)'(begin_window ? '0 : power_low)
+      + (WORD_BITS + 1)'(cycle_power[WORD_BITS-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      power_low   <= power_low_next[WORD_BITS-1:0];
+      power_carry <= power_low_next[WORD_BITS];
+      power_high  <= (begin_window ? '0 : power_high + POWER_HIGH_BITS'(power_carry))
+          + POWER_HIGH_BITS'(cycle_power[CYCLE_POWER_BITS-1:WORD_BITS]);
+      peak_run <= (begin_window || peak_delay[PEAK_DELAY] > peak_run) ? peak_delay[PEAK_DELAY] :
+          peak_run;
+      dac_sats_run <= (begin_window ? '0 : dac_sats_run)
+          + CREST_COUNT_BITS'(over_delay[OVER_DELAY-1]);
+      csum_sats_run <= (begin_window ? '0 : csum_sats_run) + CREST_COUNT_BITS'(mark_now.clip);
+    end
+  end
+
+  // Close a finished window
+  always_ff @(posedge clk) begin
+    if (window_done) begin
+      closed.time_lo   <= stamp_open;
+      closed.peak      <= peak_run;
+      closed.power     <= {power_high + POWER_HIGH_BITS'(power_carry), power_low};
+      closed.dac_sats  <= dac_sats_run;
+      closed.csum_sats <= csum_sats_run;
+    end
+  end
+
+  // Report it CREST_REPORT_LEAD channel samples after its last index
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_delay   <= '0;
+      report_pulse <= 1'b0;
+      held         <= '0;
+    end else if (tick.load) begin
+      done_delay   <= '0;
+      report_pulse <= 1'b0;
+    end else begin
+      done_delay   <= {done_delay[REPORT_DELAY-2:0], window_done};
+      report_pulse <= done_delay[REPORT_DELAY-1];
+      if (done_delay[REPORT_DELAY-1]) begin
+        held <= closed;
+      end
+    end
+  end
+
+  always_comb begin
+    report.report    = report_pulse;
+    report.time_lo   = held.time_lo;
+    report.peak      = held.peak;
+    report.power     = held.power;
+    report.dac_sats  = held.dac_sats;
+    report.csum_sats = held.csum_sats;
+  end
+
+`ifndef SYNTHESIS
+  logic checks_off;
+  assign checks_off = !rst_n;
+
+  if (REPORT_DELAY < 2 || CYCLE_POWER_BITS <= WORD_BITS || ACC_STAGE % 2 != 0) begin : g_shape_check
+    $error("tbx_crest: the pipeline does not fit the report lead");
+  end
+
+  a_stamp_taken :
+  assert property (@(posedge clk) disable iff (checks_off || tick.load)
+      (tick.cs_first && gen_ctl.win_start) |-> !stamp_waiting)
+  else $error("tbx_crest: a window started before the last start reached the accumulators");
+
+  a_start_follows_stamp :
+  assert property (@(posedge clk) disable iff (checks_off || tick.load)
+      begin_window |-> stamp_waiting)
+  else $error("tbx_crest: a window opened with no stamp");
+
+  a_report_once :
+  assert property (@(posedge clk) disable iff (checks_off) report.report |=> !report.report)
+  else $error("tbx_crest: report held for more than one cycle");
+
+  a_report_second_cycle :
+  assert property (@(posedge clk) disable iff (checks_off || tick.load)
+      report.report |-> !tick.cs_first)
+  else $error("tbx_crest: report outside the second cycle of a channel sample");
+
+  a_fields_held :
+  assert property (@(posedge clk) disable iff (checks_off) !report.report |-> $stable(held))
+  else $error("tbx_crest: results changed without a report");
+
+  a_report_known :
+  assert property (@(posedge clk) disable iff (checks_off) report.report |-> !$isunknown(report))
+  else $error("tbx_crest: unknown results at a report");
+
+  a_no_finish_and_abort :
+  assert property (@(posedge clk) disable iff (checks_off) !(mark_now.finish && mark_now.abort_win))
+  else $error("tbx_crest: finish and abort at one index");
+`endif
+
 endmodule

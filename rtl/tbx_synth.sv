@@ -8,6 +8,9 @@ module tbx_synth
   import tbx_pkg::SAMPLE_BITS;
   import tbx_pkg::SAMPLES_PER_CYCLE;
   import tbx_pkg::SETTLE_SAMPLES;
+  import tbx_pkg::PRESAT_BITS;
+  import tbx_pkg::wide_sample_t;
+  import tbx_pkg::clamp;
   import tbx_pkg::tick_t;
   import tbx_pkg::conv_word_t;
   import tbx_pkg::csum_out_t;
@@ -27,9 +30,6 @@ module tbx_synth
     output rsp_t       out,
     output crest_tap_t tap
 );
-
-  assign tap = '0;  // PLACEHOLDER: samples before the output saturation
-
 
   localparam int unsigned TAPS = PROTO_TAPS / DECIMATION;
   localparam int unsigned LANES = SAMPLES_PER_CYCLE;
@@ -292,6 +292,14 @@ module tbx_synth
     end
   end
 
+  // Tap the rounded samples for the crest meter
+  // The tap leads the DAC port by one cycle: tap.y[q] in a cycle is the unsaturated sample that
+  // lane q of the DAC port carries in the next cycle. It is not gated while the time base settles.
+  for (genvar q = 0; q < LANES; q++) begin : g_tap
+    assign tap.y[q].re = PRESAT_BITS'(rounded_re[q]);
+    assign tap.y[q].im = PRESAT_BITS'(rounded_im[q]);
+  end
+
   // Drive zero while the time base settles
   // The gate follows the last register, because the port must read zero in the load cycle
   // itself, and the time base shows the load no earlier than that cycle.
@@ -417,6 +425,18 @@ module tbx_synth
   a_clip_steady :
   assert property (@(posedge clk) disable iff (checks_off) !tick.cs_first |-> $stable(out.clip))
   else $error("tbx_synth: clip changed inside a channel sample");
+
+  if (ROUNDED_BITS > PRESAT_BITS) begin : g_tap_check
+    $error("tbx_synth: the rounded samples are wider than the crest tap");
+  end
+
+  for (genvar q = 0; q < LANES; q++) begin : g_tap_check_lane
+    a_tap_to_dac :
+    assert property (@(posedge clk) disable iff (checks_off || quiet)
+        out.dac[q].re == clamp(wide_sample_t'($past(tap.y[q].re)))
+        && out.dac[q].im == clamp(wide_sample_t'($past(tap.y[q].im))))
+    else $error("tbx_synth: the DAC word is not the saturated tap of the cycle before");
+  end
 
   a_loopback_delay :
   assert property (@(posedge clk) disable iff (checks_off) !$past(
