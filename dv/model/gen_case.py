@@ -14,7 +14,10 @@ from tbx_model import BlockModel, joint_period  # noqa: E402
 from tbx_model.case import expand_tracking, load_case  # noqa: E402
 from tbx_model.channel_gain import CENTRE, measured_gains  # noqa: E402
 from tbx_model.capture import BOTH, EVENTS, WINDOWS  # noqa: E402
-from tbx_model.control import CAPTURE_COUNTERS, CAPTURE_PAGE, CAPTURE_REGION, NAMES, REGISTERS, Access  # noqa: E402
+from tbx_model.control import (CAPTURE_COUNTERS, CAPTURE_PAGE, CAPTURE_REGION, CREST_PAGE,  # noqa: E402
+                                CREST_REGISTERS, NAMES, REGISTERS, Access)
+from tbx_model.excite import SQUARE  # noqa: E402
+from tbx_model.pairs import square_collisions  # noqa: E402
 from tbx_model.model import PULSE_GATES  # noqa: E402
 from tbx_model.monitor import GLITCH, SUBSTITUTED  # noqa: E402
 from tbx_model.noise import ready_pattern  # noqa: E402
@@ -145,6 +148,50 @@ CAPTURE_TOTALS = ("event_frames", "events", "triggers", "lost", "vetoed", "abort
 def uses_capture(case):
     return bool(case.get("capture")) or any(access.address in CAPTURE_PAGE or access.address in CAPTURE_REGION
                                             for access in case["accesses"])
+
+
+def writes_crest_page(case):
+    return any(access.write and access.address in CREST_PAGE for access in case["accesses"])
+
+
+# Refuse square-mode windows whose tone set breaks the pair rule
+def square_report(case, model):
+    """Every set of tone parameters that a SQUARE window runs with must pass the square-mode pair rule, unless
+    the case asks for the collision with square_collisions."""
+    control = model.control
+    checked = {}
+    for window in control.windows:
+        if window.excite != SQUARE or window.params in checked:
+            continue
+        params = control.params[window.params]
+        checked[window.params] = square_collisions(params.word, params.modulus, params.enable.astype(bool))
+    found = [collision for collisions in checked.values() for collision in collisions]
+    squares = sum(window.excite == SQUARE for window in control.windows)
+    lines = [f"square windows: {squares}, tone parameter sets checked: {len(checked)}, pair collisions: {len(found)}"]
+    if not squares:
+        lines = []
+    if found and not case["square_collisions"]:
+        first = found[0]
+        raise CaseError(f"a SQUARE window runs a tone set that breaks the square-mode pair rule: {len(found)} "
+                        f"collisions, the first tone {first.source} harmonic {first.excitation} onto tone "
+                        f"{first.victim} reference harmonic {first.reference}; set square_collisions to run it")
+    if case["square_collisions"] and not found:
+        raise CaseError("the case asks for a square-mode collision, but no SQUARE window has one")
+    return lines
+
+
+def crest_report(model):
+    lines = [f"crest reports: {len(model.crest_reports)}"]
+    if model.crest_reports:
+        peaks = [report.result.peak for report in model.crest_reports]
+        lines.append(f"crest peaks: lowest {min(peaks)}, highest {max(peaks)}")
+    for outcome in model.search_outcomes:
+        run = outcome["run"]
+        ranked = " ".join(f"{number}:{report.result.saturations}/{report.result.peak}"
+                          for number, report in outcome["ranked"])
+        lines.append(f"search {run.number}: GO at cycle {run.go}, {run.count} candidates from seed {run.base}, "
+                     f"measured (sats/peak) {ranked or 'none'}, best {outcome['best']}, {run.outcome}")
+    return lines
 
 
 def capture_totals(model):
@@ -340,15 +387,17 @@ def generate(case_path, out_dir, quiet=False):
     accesses = case["accesses"]
     say(f"case {os.path.basename(case_path)}: {tones} tones, {cycles} cycles, {len(accesses)} transfers")
 
-    # Append the counter reads
+    # Append the counter reads, and ahead of them the crest page in a case that writes it
     final_reads = []
     final_counters = FINAL_COUNTERS + (CAPTURE_COUNTERS if uses_capture(case) else ())
-    if case["counter_reads"]:
-        first = cycles - FINAL_READ_SPACING * (len(final_counters) + 1)
+    crest_names = tuple(CREST_REGISTERS) if case["crest_reads"] and writes_crest_page(case) else ()
+    final_names = crest_names + (final_counters if case["counter_reads"] else ())
+    if final_names:
+        first = cycles - FINAL_READ_SPACING * (len(final_names) + 1)
         last_listed = max((access.cycle for access in accesses), default=0)
         if first <= last_listed:
             raise CaseError("no room for the counter reads at the end of the run")
-        for number, name in enumerate(final_counters):
+        for number, name in enumerate(final_names):
             final_reads.append(Access(first + FINAL_READ_SPACING * number, False, REGISTERS[name], 0, {}))
     accesses = accesses + final_reads
 
@@ -457,7 +506,9 @@ def generate(case_path, out_dir, quiet=False):
         f"unchecked reads: {sum(1 for access in model.control.accesses if not access.write and access.mask == 0)}",
         f"counter loads at cycle: {' '.join(str(load['cycle']) for load in model.control.pps.loads) or 'none'}",
         f"old DAC samples held at zero after a load: {model.transient_samples}",
-    ] + tracking_report(case, model) + capture_report(case, model) + gate_lines
+    ] + tracking_report(case, model) + capture_report(case, model) + gate_lines + square_report(case, model)
+    if writes_crest_page(case):
+        lines += crest_report(model)
     with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     for line in lines[2:]:

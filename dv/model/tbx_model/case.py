@@ -3,7 +3,7 @@ import json
 
 import numpy as np
 
-from . import capture
+from . import capture, pairs
 from .channel_gain import channel_taps
 from .control import REGION_BASE, REGION_STRIDE, REGISTERS, TABLE_BANK_STRIDE, TABLE_BASE, Access, N_RESET
 from .pps import expand_pulses
@@ -138,7 +138,9 @@ def expand_tone_set(spec, tones, length, seed, first_cycle):
     count = int(spec.get("count", tones))
     harmonics = int(spec.get("avoid_odd_harmonics", 0))
     kind = spec.get("kind", "random")
-    if kind == "random":
+    if kind == "random" and spec.get("square_pairs"):
+        words = pairs.square_offsets(tones, length, rng, float(spec.get("spread", 0.5)))
+    elif kind == "random":
         words = pick_offsets(tones, length, rng, harmonics, float(spec.get("spread", 0.25)))
     elif kind == "fixed":
         words = np.array([number(w) for w in spec["words"]], dtype=np.int64)
@@ -223,7 +225,8 @@ def prepare_case(case):
             "ready": case.get("ready", {"percent": 100}), "description": case.get("description", ""),
             "counter_reads": case.get("counter_reads", True), "pps": expand_pulses(case.get("pps"), seed),
             "tracking": case.get("tracking"), "capture": case.get("capture"),
-            "capture_expect": case.get("capture_expect"), "pulse_gate_checks": case.get("pulse_gate_checks", [])}
+            "capture_expect": case.get("capture_expect"), "pulse_gate_checks": case.get("pulse_gate_checks", []),
+            "crest_reads": case.get("crest_reads", True), "square_collisions": case.get("square_collisions", False)}
 
 
 # Write the per-tone capture setup from the case's capture object

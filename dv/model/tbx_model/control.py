@@ -4,8 +4,10 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import capture, monitor, track
+from .excite import PLAN_RESET, SINE, Plan
 from .period import joint_period
 from .pps import PPS_PAGE, PPS_REGISTERS, Pps
+from .search import SEARCH_READ_ONLY, SEARCH_REGISTERS, Search
 from .sweep import SWEEP_REGISTERS, Sweep
 
 IDLE, RUNNING, STOPPING = 0, 1, 2
@@ -34,13 +36,23 @@ CAPTURE_REGISTERS = {
     "CAPTURE_VETOED": 0x2AC, "CAPTURE_ABORTED": 0x2B0, "CAPTURE_TRUNCATED": 0x2B4, "CAPTURE_COINCIDENT": 0x2B8,
     "CAPTURE_DROPS": 0x2BC,
 }
+CREST_REGISTERS = {
+    "EXCITATION": 0x300, "EXCITATION_STATUS": 0x304, "PLAN_NEXT": 0x308, "PLAN_NEXT_SEED": 0x30C, "PLAN_ACTIVE": 0x310,
+    "PLAN_ACTIVE_SEED": 0x314, "CREST_TIME": 0x320, "CREST_PEAK": 0x324, "CREST_POWER_LO": 0x328,
+    "CREST_POWER_HI": 0x32C, "CREST_DAC_SATS": 0x330, "CREST_CSUM_SATS": 0x334, "CREST_WINDOWS": 0x338,
+    "CREST_MAX_PEAK": 0x33C, "CREST_LIMIT": 0x340, "CREST_OVERS": 0x344, "CREST_STATUS": 0x348,
+}
+CREST_REGISTERS.update(SEARCH_REGISTERS)
 REGISTERS.update(SWEEP_REGISTERS)
 REGISTERS.update(PPS_REGISTERS)
 REGISTERS.update(TRACK_REGISTERS)
 REGISTERS.update(CAPTURE_REGISTERS)
+REGISTERS.update(CREST_REGISTERS)
 NAMES = {address: name for name, address in REGISTERS.items()}
+CREST_RESULTS = ("CREST_TIME", "CREST_PEAK", "CREST_POWER_LO", "CREST_POWER_HI", "CREST_DAC_SATS", "CREST_CSUM_SATS")
 READ_ONLY = {"ID", "CONFIG", "STATUS", "N_ACTIVE", "N_PENDING", "EPOCH", "DC_RE", "DC_IM", "COUNT_LO", "COUNT_HI",
-             "SWEEP_STATUS", "TRACK_STATUS", "CAPTURE_STATUS"}
+             "SWEEP_STATUS", "TRACK_STATUS", "CAPTURE_STATUS", "EXCITATION_STATUS", "PLAN_ACTIVE",
+             "PLAN_ACTIVE_SEED"} | set(CREST_RESULTS) | set(SEARCH_READ_ONLY)
 TRACK_COUNTERS = ("TRACK_LANDINGS", "TRACK_OUTLIERS", "TRACK_REACQUIRES", "TRACK_BOUND_HITS")
 CAPTURE_COUNTERS = ("CAPTURE_TRIGGERS", "CAPTURE_EVENTS", "CAPTURE_LOST", "CAPTURE_VETOED", "CAPTURE_ABORTED",
                     "CAPTURE_TRUNCATED", "CAPTURE_COINCIDENT", "CAPTURE_DROPS")
@@ -51,6 +63,11 @@ TABLE_BANK_STRIDE = 0x2000
 TRACK_PAGE = range(0x200, 0x280)
 CAPTURE_PAGE = range(0x280, 0x300)
 CAPTURE_REGION = range(capture.REGION_ADDRESS, capture.REGION_END)
+CREST_PAGE = range(0x300, 0x380)
+# Meter registers whose reads wait for the datapath, and the writes that act on them
+CREST_WRITTEN = ("CREST_WINDOWS", "CREST_MAX_PEAK", "CREST_LIMIT", "CREST_OVERS", "CREST_STATUS")
+CREST_LIMIT_RESET = 32767
+CREST_PEAK_MASK = 0xFFFFF
 REGION_BASE = 0xC000
 REGION_STRIDE = 16
 TRACK_OFF, TRACK_RUN, TRACK_HOLD = 0, 1, 2
@@ -118,6 +135,7 @@ class Window:
     clear: bool = False
     discarded_at: int = -1
     capture: int = 0
+    excite: int = SINE
 
     def tag(self):
         return track.Tag(self.track, self.count, self.land, self.clear)
@@ -133,7 +151,7 @@ class ToneParams:
 
 
 class Control:
-    def __init__(self, tones, indices, accesses, pulses=(), requests=()):
+    def __init__(self, tones, indices, accesses, pulses=(), requests=(), search_choices=None):
         self.tones = tones
         self.indices = indices
         self.accesses = sorted(accesses, key=lambda access: access.cycle)
@@ -189,7 +207,7 @@ class Control:
         self.delay_at = np.zeros(indices, dtype=np.int64)
         self.headroom_changes = [(0, 4)]
         self.frontend_changes = [(0, (0, 16384, 0))]
-        self.sweep = Sweep(self, ToneParams)
+        self.sweep = Sweep(self)
         self.pps = Pps(self, pulses)
 
         # Reset tracking registers and sequencing
@@ -214,6 +232,17 @@ class Control:
         self.capture_held = False
         self.capture_settings_changes = [(-1, capture.CaptureSettings())]
         self.capture_accesses = []
+
+        # Reset the crest page
+        self.excite_written = SINE
+        self.excite = SINE
+        self.excite_held = False
+        self.excite_changes = []
+        self.plan_next = PLAN_RESET
+        self.plan_active = PLAN_RESET
+        self.crest_writes = []
+        self.crest_limit = CREST_LIMIT_RESET
+        self.search = Search(self, search_choices)
 
     # Apply generator events at index g
     def _generator_step(self, g):
@@ -254,6 +283,7 @@ class Control:
                 if pending["swap"]:
                     self.active_bank ^= 1
                 self.n_active = pending["modulus"]
+                self.plan_active = pending["plan"]
                 self.params.append(pending["params"])
                 self.lane_params = len(self.params) - 1
                 self.pending = None
@@ -264,6 +294,7 @@ class Control:
                     self.track_on = False
             tracked = self._track_landing(g, landed)
             self.sweep.on_start(g, landed)
+            self.search.on_start(g, landed)
             if self.settings_pending is not None and self.settings_pending <= g:
                 self._land_settings(g)
                 incremented = True
@@ -280,6 +311,7 @@ class Control:
             window.land = tracked
             window.clear = landed is not None
             window.capture = self.capture_setting
+            window.excite = self.excite
             self.windows.append(window)
             self.current = window
 
@@ -316,7 +348,11 @@ class Control:
                         raise ValueError(f"access at cycle {access.cycle} is out of order")
                     self._access(access, done, g)
                     position += 1
+                self.search.tick(cycle)
                 self.pps.step(cycle)
+                for load in self.pps.loads:
+                    if load["cycle"] == cycle:
+                        self.search.end(cycle, g)
         for access in queue[position:]:
             access.mask = 0
             access.reason = "beyond the simulated range"
@@ -360,6 +396,8 @@ class Control:
             return self._capture_access(access, done, m)
         if address in CAPTURE_REGION:
             return self._capture_region_access(access)
+        if address in CREST_PAGE:
+            return self._crest_access(access, done, m)
         if address >= REGION_BASE:
             return self._region_access(access, done, m)
         if address >= TABLE_BASE:
@@ -399,17 +437,19 @@ class Control:
                 else:
                     self.restart_at = decision
                     self.last_start = decision
+                    self.search.end(done, m)
                 if self.last_start is not None:
                     self.status_changes.append(self.last_start + self.delay + 3)
             elif stop and self.state == RUNNING:
                 self.state = STOPPING
                 self.stop_at = decision
                 self.sweep.stop(done, m)
+                self.search.end(done, m)
         elif name == "COMMIT":
-            swap, new_n = data & 1, (data >> 1) & 1
-            if not (swap or new_n):
+            swap, new_n, plan = data & 1, (data >> 1) & 1, (data >> 2) & 1
+            if not (swap or new_n or plan):
                 self._reject(access, "VALUE_REJECTED")
-            elif self.sweep.running:
+            elif self.sweep.running or self.search.running(done):
                 self._reject(access, "SWEEP_REJECTED")
             elif self.pending is not None:
                 self._reject(access, "COMMIT_REJECTED")
@@ -417,15 +457,14 @@ class Control:
                 if new_n:
                     self.n_pending = self.n_next
                 bank = self.active_bank ^ swap
-                entries = self.table[bank]
                 modulus = self.n_pending
-                params = ToneParams(entries[:, 0] % modulus, entries[:, 1].copy(), entries[:, 2].copy(),
-                                    entries[:, 3].copy(), modulus)
+                staged = self.plan_next if plan else self.plan_active
+                params = self.stage(bank, 0, modulus, staged)
                 stage_start = max(done + 1, self.tones)
                 complete = stage_start + self.tones + 40
                 self.stage_busy_until = complete
                 self.pending = {"swap": bool(swap), "new_n": bool(new_n), "modulus": modulus, "params": params,
-                                "commit": done, "stage_start": stage_start, "complete": complete,
+                                "plan": staged, "commit": done, "stage_start": stage_start, "complete": complete,
                                 "decision": self.pps.index_of(complete) + COMMAND_LEAD}
                 self.status_changes.append(complete // 2)
                 self._track_cancel(done, m)
@@ -495,6 +534,103 @@ class Control:
         if self.track_held is not None:
             self.track_on = self.track_held
             self.track_held = None
+        if self.excite_held:
+            self.excite = self.excite_written
+            self.excite_held = False
+            self.excite_changes.append(g)
+
+    # Stage tone parameters from a bank
+    def stage(self, bank, offsets, modulus, plan):
+        """What a staging pass loads: each word plus its offset modulo N, and the phase offset with the plan's
+        dither."""
+        entries = self.table[bank]
+        return ToneParams((entries[:, 0] + offsets) % modulus, plan.offsets(entries[:, 1]), entries[:, 2].copy(),
+                          entries[:, 3].copy(), modulus)
+
+    def plan_pending(self, plan, stage_start, armed=True):
+        """A change that restages the active bank with N_ACTIVE and a plan, as a commit with PLAN alone."""
+        modulus = self.n_active
+        complete = stage_start + self.tones + 40
+        self.stage_busy_until = complete
+        self.status_changes.append(complete // 2)
+        decision = self.pps.index_of(complete) + COMMAND_LEAD if armed else NEVER
+        params = self.stage(self.active_bank, 0, modulus, plan)
+        return {"swap": False, "new_n": False, "modulus": modulus, "params": params, "plan": plan,
+                "commit": stage_start - 1, "stage_start": stage_start, "complete": complete, "decision": decision}
+
+    # Decode the crest page
+    def _crest_access(self, access, done, m):
+        name = NAMES.get(access.address)
+        data = access.data & 0xFFFFFFFF
+        if name not in CREST_REGISTERS:
+            access.read_data = 0
+            self._reject(access, "ADDRESS")
+            return
+        if not access.write:
+            access.read_data = self._crest_read(name, access, m)
+            return
+        if name in READ_ONLY:
+            self._reject(access, "ADDRESS")
+        elif name in SEARCH_REGISTERS:
+            self.search.write(access, name, data, done, m)
+        elif name == "EXCITATION":
+            if self.track_mode or self.track_on or self.search.running(done):
+                self._reject(access, "SWEEP_REJECTED")
+            else:
+                self._excitation_write(data & 1, m)
+        elif name == "PLAN_NEXT":
+            self.plan_next = Plan(bool(data & 1), self.plan_next.seed)
+        elif name == "PLAN_NEXT_SEED":
+            if data == 0:
+                self._reject(access, "VALUE_REJECTED")
+            else:
+                self.plan_next = Plan(self.plan_next.enable, data)
+        else:
+            if name == "CREST_LIMIT":
+                self.crest_limit = data & CREST_PEAK_MASK
+            self.crest_writes.append((done, name, data))
+
+    # The mode applies at once while idle with no settings pending, and is held like any setting otherwise
+    def _excitation_write(self, mode, m):
+        self.excite_written = mode
+        if self.state == IDLE and self.settings_pending is None:
+            self.excite = mode
+        else:
+            self.excite_held = True
+            self._settings_write(m)
+
+    def _crest_read(self, name, access, m):
+        if name == "EXCITATION":
+            return self.excite_written
+        if name == "EXCITATION_STATUS":
+            if self._near(self.excite_changes, m):
+                access.mask = 0
+                access.reason = "excitation lands nearby"
+            return self.excite | (int(self.excite_held) << 1)
+        if name == "PLAN_NEXT":
+            return int(self.plan_next.enable)
+        if name == "PLAN_NEXT_SEED":
+            return self.plan_next.seed
+        if name in ("PLAN_ACTIVE", "PLAN_ACTIVE_SEED"):
+            if self._near(self.landings, m):
+                access.mask = 0
+                access.reason = "landing nearby"
+            return int(self.plan_active.enable) if name == "PLAN_ACTIVE" else self.plan_active.seed
+        if name == "CREST_LIMIT":
+            return self.crest_limit
+        if name in SEARCH_REGISTERS:
+            return self.search.read(name, access)
+        access.deferred = name
+        return 0
+
+    def excite_by_index(self):
+        """Excitation mode of the window running at each generator index, SINE while idle."""
+        values = np.zeros(self.indices, dtype=np.int64)
+        for window in self.windows:
+            first = window.start
+            last = window.end if window.end >= 0 else window.start + window.length
+            values[first:min(last, self.indices)] = window.excite
+        return values
 
     # Land a tracking change at a window start
     def _track_landing(self, g, landed):
@@ -539,11 +675,8 @@ class Control:
             raise ValueError(f"the loop asks for a tracking pass in cycle {cycle} while a host change is pending")
         if self.track_change is not None:
             raise ValueError(f"the loop asks for a tracking pass in cycle {cycle} while one is in flight")
-        modulus = self.n_active
-        entries = self.table[self.active_bank]
         offsets = np.asarray(request["offsets"], dtype=np.int64)
-        params = ToneParams((entries[:, 0] + offsets) % modulus, entries[:, 1].copy(), entries[:, 2].copy(),
-                            entries[:, 3].copy(), modulus)
+        params = self.stage(self.active_bank, offsets, self.n_active, self.plan_active)
         complete = cycle + self.tones + TRACK_PASS_LATENCY
         change = {"request": cycle, "offsets": offsets, "params": params, "complete": complete,
                   "pass_end": complete, "decision": self.pps.index_of(complete) + COMMAND_LEAD,
@@ -600,7 +733,9 @@ class Control:
         returning = pending is not None and pending.get("off")
         if mode == 3:
             self._reject(access, "VALUE_REJECTED")
-        elif mode != TRACK_OFF and self.sweep.running:
+        elif mode != TRACK_OFF and (self.sweep.running or self.excite_held):
+            self._reject(access, "SWEEP_REJECTED")
+        elif self.search.running(done):
             self._reject(access, "SWEEP_REJECTED")
         elif mode == TRACK_OFF and self._loop_on() and pending is not None:
             self._reject(access, "COMMIT_REJECTED")
@@ -627,15 +762,13 @@ class Control:
     # Return to OFF: a change that stages the table words
     def _return_to_off(self, done, m):
         modulus = self.n_active
-        entries = self.table[self.active_bank]
-        params = ToneParams(entries[:, 0] % modulus, entries[:, 1].copy(), entries[:, 2].copy(), entries[:, 3].copy(),
-                            modulus)
+        params = self.stage(self.active_bank, 0, modulus, self.plan_active)
         stage_start = max(done + 1, self.tones)
         complete = stage_start + self.tones + 40
         self.stage_busy_until = complete
         self.n_pending = self.n_active
         self.pending = {"swap": False, "new_n": False, "off": True, "modulus": modulus, "params": params,
-                        "commit": done, "stage_start": stage_start, "complete": complete,
+                        "plan": self.plan_active, "commit": done, "stage_start": stage_start, "complete": complete,
                         "decision": self.pps.index_of(complete) + COMMAND_LEAD}
         self.status_changes += [m, complete // 2]
         self.track_status_changes += [m, complete // 2]

@@ -2,7 +2,8 @@
 import numpy as np
 
 from .channel_gain import channel_filter
-from .fixed import cordic_lut, rnd, sat, saturates, transform16
+from .excite import generator_lut
+from .fixed import rnd, sat, saturates, transform16
 from .plant import apply_plants
 
 CHANNELS = 16
@@ -25,13 +26,13 @@ def window_range(window, indices):
 
 # Generate tones and channel sums
 def channel_sums(control, progress=None):
-    lut_i, lut_q = cordic_lut()
     tones = control.tones
     indices = control.indices
     sum_re = np.zeros((indices, CHANNELS), dtype=np.int64)
     sum_im = np.zeros((indices, CHANNELS), dtype=np.int64)
     for number, window in enumerate(control.windows):
         params = control.params[window.params]
+        lut_i, lut_q = generator_lut(window.excite)
         first, last = window_range(window, indices)
         scale = (np.int64(1) << (7 - params.shift)) * params.enable
         for begin in range(first, last, CHUNK):
@@ -58,7 +59,9 @@ def channel_signs(indices, channels=CHANNELS, offsets=None):
 
 
 # Run the synthesis bank
-def synthesis(x_re, x_im, prototype, offsets=None):
+def synthesis(x_re, x_im, prototype, offsets=None, presat=False):
+    """Saturated output samples and the clip marks, and with presat also the samples yr before the output
+    saturation that the crest meter watches."""
     indices = x_re.shape[0]
     sign = channel_signs(indices, offsets=offsets)
     f_re, f_im = transform16(x_re * sign, x_im * sign)
@@ -79,7 +82,10 @@ def synthesis(x_re, x_im, prototype, offsets=None):
     y_re = rnd(acc_re, 14)
     y_im = rnd(acc_im, 14)
     y_clip = (saturates(y_re, 16) | saturates(y_im, 16)).any(axis=1)
-    return sat(y_re, 16).reshape(-1), sat(y_im, 16).reshape(-1), v_clip | y_clip, v_clip
+    outputs = (sat(y_re, 16).reshape(-1), sat(y_im, 16).reshape(-1), v_clip | y_clip, v_clip)
+    if presat:
+        return outputs + (y_re.reshape(-1), y_im.reshape(-1))
+    return outputs
 
 
 def delayed(samples, lag):

@@ -3,9 +3,10 @@ import struct
 
 import numpy as np
 
-from . import capture, datapath, track
-from .control import COUNTERS, READ_GUARD, Control
-from .fixed import cordic_lut, crc32, load_prototype
+from . import capture, datapath, meter, track
+from .control import COUNTERS, CREST_REGISTERS, READ_GUARD, Control
+from .excite import generator_lut
+from .fixed import crc32, load_prototype
 from .loop_run import CAPTURE_COUNTED, COUNTED, TRACK_LEAD, LoopRun, first_difference
 from .monitor import QualityMonitor, candidate_settings, observed_writes, open_frame_text
 from .noise import converter_noise, converter_plants, glitch_samples, tone_glitches
@@ -15,6 +16,7 @@ INT32_MAX = (1 << 31) - 1
 FLAG_SETTLE = 36
 CLIP_LEAD = 40
 MAX_LOOP_RUNS = 400
+MAX_SEARCH_RUNS = 8
 # Output path bracket: the late timing starts a frame this many cycles after it can be read
 OUTPUT_LATE = 96
 # Monitor settings are taken as unknown for a frame from this many cycles before it can be read
@@ -24,7 +26,7 @@ EVENT_BANKS = 3
 
 
 def demodulate(control, window, y_re, y_im, chunk=datapath.CHUNK):
-    lut_i, lut_q = cordic_lut()
+    lut_i, lut_q = generator_lut(window.excite)
     params = control.params[window.params]
     tones = control.tones
     channel = np.arange(tones) // (tones // datapath.CHANNELS)
@@ -55,7 +57,7 @@ def demodulate(control, window, y_re, y_im, chunk=datapath.CHUNK):
 
 def saturating_sums(control, window, y_re, y_im, tones_hit):
     # Walk the window step by step for the tones that leave the 32-bit range.
-    lut_i, lut_q = cordic_lut()
+    lut_i, lut_q = generator_lut(window.excite)
     params = control.params[window.params]
     channel = tones_hit // (control.tones // datapath.CHANNELS)
     base = window.start + window.delay - datapath.ANALYSIS_LATENCY
@@ -195,20 +197,45 @@ class BlockModel:
         self.noise = noise
 
     def run(self):
-        """Run the block with a list of tracking requests, run the loop over the windows, and run again
-        from the first request that the loop asks for differently, until the two lists agree."""
+        """Run the block with a list of tracking requests and a best candidate for every search, run the loop
+        over the windows and the meter over the reported windows, and run again from the first request that the
+        loop asks for differently, or with the best that a search ranks, until both agree."""
         say = self.progress
         requests = []
+        choices = {}
+        search_runs = 0
+        rerun = None
         for attempt in range(1, MAX_LOOP_RUNS + 1):
-            self._run_once(requests, say if attempt == 1 else None)
+            earlier = getattr(self, "search_outcomes", None)
+            self._run_once(requests, choices, say if attempt == 1 else None)
+            if rerun is not None:
+                self._check_search_repeat(earlier, rerun)
+                rerun = None
             asked = self.loop_run.requests
             first = first_difference(requests, asked)
-            if first is None:
+            wrong = self._search_difference(choices)
+            if first is None and wrong is None:
                 break
-            requests = asked[:first + 1]
-            say(f"tracking: run {attempt} asks for {len(asked)} passes, the first {first} as assumed; running again")
+            if first is not None:
+                requests = asked[:first + 1]
+                say(f"tracking: run {attempt} asks for {len(asked)} passes, the first {first} as assumed; "
+                    f"running again")
+            if wrong is not None:
+                search_runs += 1
+                if search_runs > MAX_SEARCH_RUNS:
+                    raise ValueError(f"the search outcomes did not settle in {MAX_SEARCH_RUNS} runs")
+                number, best = wrong
+                choices = {key: value for key, value in choices.items() if key < number}
+                choices[number] = best
+                rerun = number if first is None else None
+                say(f"search: search {number} ranks candidate {best} best, running again with its commit")
         else:
             raise ValueError(f"the tracking requests did not settle in {MAX_LOOP_RUNS} runs")
+        self.search_choices = choices
+        for outcome in self.search_outcomes:
+            run = outcome["run"]
+            say(f"search: search {run.number} from cycle {run.go}, {len(outcome['ranked'])} of {run.count} "
+                f"candidates measured, best {outcome['best']}, {run.outcome}")
         if requests:
             say(f"tracking: {len(requests)} passes, {len(self.control.track_landings)} landings, "
                 f"settled in {attempt} runs")
@@ -220,12 +247,30 @@ class BlockModel:
         self._resolve_reads()
         return self
 
-    def _run_once(self, requests, say):
+    def _search_difference(self, choices):
+        """The first search whose ranked best differs from the one the run committed, as (number, best)."""
+        for outcome in self.search_outcomes:
+            run = outcome["run"]
+            if outcome["best"] is not None and outcome["best"] != run.assumed:
+                return run.number, outcome["best"]
+        return None
+
+    def _check_search_repeat(self, earlier, number):
+        """A run with another best committed by search number must give the same meter reports as the run
+        before it up to that search's last report."""
+        last = earlier[number]["last"]
+        before = [entry for entry in self._previous_reports if entry[0] <= last]
+        after = [(report.cycle, report.time, report.result) for report in self.crest_reports if report.cycle <= last]
+        if before != after:
+            raise ValueError(f"the meter reports up to the last report of search {number} change once its best "
+                             f"is committed")
+
+    def _run_once(self, requests, choices, say):
         quiet = say is None
         say = say or (lambda text: None)
         for access in self.accesses:
             clear_outcome(access)
-        self.control = Control(self.tones, self.indices, self.accesses, self.pulses, requests)
+        self.control = Control(self.tones, self.indices, self.accesses, self.pulses, requests, choices)
         control = self.control.run()
         say(f"control: {len(control.windows)} window starts, {len(control.landings)} landings")
         prototype = load_prototype()
@@ -234,7 +279,11 @@ class BlockModel:
         # Run the excitation path
         pps = control.pps
         x_re, x_im, csum_clip = datapath.channel_sums(control, None if quiet else say)
-        y_re, y_im, synth_clip, v_clip = datapath.synthesis(x_re, x_im, prototype, offsets=pps.offsets(control.indices))
+        y_re, y_im, synth_clip, v_clip, yr_re, yr_im = datapath.synthesis(x_re, x_im, prototype,
+                                                                          offsets=pps.offsets(control.indices),
+                                                                          presat=True)
+        self.yr_re, self.yr_im = yr_re, yr_im
+        self._meter(csum_clip)
         csum_clip &= control.window_of >= 0
         self.raw_csum_clip, self.raw_synth_clip = csum_clip.copy(), synth_clip.copy()
         for low, high in pps.transient_indices():
@@ -290,6 +339,15 @@ class BlockModel:
         self._sideband()
         self._windows(say)
         self.loop_run = LoopRun(self, requests).run()
+
+    # Run the crest meter and rank the candidates of every search
+    def _meter(self, clipped):
+        self._previous_reports = [(report.cycle, report.time, report.result)
+                                  for report in getattr(self, "crest_reports", [])]
+        self.crest_reports = meter.reports(self.control, self.yr_re, self.yr_im, clipped)
+        self.search_outcomes = meter.rank(self.control.search.runs, self.crest_reports)
+        self.crest_registers = meter.CrestRegisters(self.crest_reports, self.control.crest_writes,
+                                                    self.search_outcomes)
 
     def _extend(self, values, samples):
         out = np.zeros(samples, dtype=values.dtype)
@@ -679,6 +737,14 @@ class BlockModel:
                 if not self.loop_run.certain[id(access)]:
                     access.mask &= ~2
                     access.reason = "the loop changes nearby"
+            elif name in CREST_REGISTERS:
+                access.read_data = self.crest_registers.read(name, access.cycle + 1)
+                if name == "SEARCH_STATUS":
+                    changes = [change for run in self.control.search.runs for change in (run.go, run.until)
+                               if change is not None]
+                    if any(abs(access.cycle + 1 - change) <= 2 * READ_GUARD for change in changes):
+                        access.mask &= ~7
+                        access.reason = "search starts or ends nearby"
             elif name in ("DC_RE", "DC_IM"):
                 m = self.control.pps.index_of(access.cycle + 1)
                 values = self.dc_re if name == "DC_RE" else self.dc_im

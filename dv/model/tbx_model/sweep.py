@@ -15,9 +15,8 @@ def signed16(value):
 
 
 class Sweep:
-    def __init__(self, control, params_type):
+    def __init__(self, control):
         self.control = control
-        self.params_type = params_type
 
         # Reset register state
         self.step = 0
@@ -52,8 +51,8 @@ class Sweep:
             if go and stop:
                 control._reject(access, "VALUE_REJECTED")
             elif go:
-                if self.running or control.pending is not None or control.state != RUNNING or control.track_mode \
-                        or control.track_on:
+                if self.running or control.search.running(done) or control.pending is not None \
+                        or control.state != RUNNING or control.track_mode or control.track_on:
                     control._reject(access, "SWEEP_REJECTED")
                 else:
                     self.go(done, m)
@@ -114,11 +113,10 @@ class Sweep:
         returning = number > count
         offset = 0 if returning else number * step
         modulus = control.n_active
-        entries = control.table[control.active_bank]
-        params = self.params_type((entries[:, 0] + offset) % modulus, entries[:, 1].copy(), entries[:, 2].copy(),
-                                  entries[:, 3].copy(), modulus)
+        params = control.stage(control.active_bank, offset, modulus, control.plan_active)
         complete = stage_start + control.tones + STAGE_LATENCY
-        pending = {"swap": False, "new_n": False, "modulus": modulus, "params": params, "commit": stage_start - 1,
+        pending = {"swap": False, "new_n": False, "modulus": modulus, "params": params, "plan": control.plan_active,
+                   "commit": stage_start - 1,
                    "stage_start": stage_start, "complete": complete, "decision": NEVER,
                    "sweep": 0 if returning else number, "number": number, "landed_at": landed_at, "counted": 0,
                    "armed_cycle": None, "outcome": "pending"}
