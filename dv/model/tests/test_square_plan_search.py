@@ -1,0 +1,274 @@
+# Square excitation, phase plan, crest meter and search
+import numpy as np
+
+from tbx_model import BlockModel, datapath
+from tbx_model.case import prepare_case
+from tbx_model.control import ERROR_BITS, Control
+from tbx_model.crest import measure_window, rank_key
+from tbx_model.excite import PLAN_RESET, SQUARE, Plan, dither, square_lut, xorshift32
+from tbx_model.meter import Report, rank
+
+LENGTH = 1024
+FIRST = 654
+WORDS = [40, 1000, 1020, 3, 500, 77, 990, 1023]
+COMMIT_PLAN = 4
+
+
+def base_ops(extra=(), commit=3):
+    ops = [{"cycle": 10, "write": "N_NEXT", "data": LENGTH},
+           {"cycle": 12, "write": "FE_CONTROL", "data": 1},
+           {"cycle": 1000, "write": "COMMIT", "data": commit},
+           {"cycle": 1300, "write": "CONTROL", "data": 1}]
+    return sorted(ops + list(extra), key=lambda op: op["cycle"])
+
+
+def control_run(ops, windows=14, tones=64, choices=None):
+    tone_set = {"kind": "fixed", "words": WORDS, "bank": 1, "amp": 2, "random_phase": False}
+    case = prepare_case({"tones": tones, "cycles": 1300 + 2 * LENGTH * windows, "ops": ops, "tone_set": tone_set})
+    indices = (case["cycles"] + 1) // 2 + 64
+    return Control(tones, indices, case["accesses"], search_choices=choices).run()
+
+
+def by_cycle(control, cycle):
+    return next(access for access in control.accesses if access.cycle == cycle)
+
+
+def error_name(control, cycle):
+    access = by_cycle(control, cycle)
+    return access.reason if access.error else None
+
+
+def search_ops(go=3000, count=4, base=77, extra=()):
+    return base_ops([{"cycle": go - 4, "write": "SEARCH_COUNT", "data": count},
+                     {"cycle": go - 2, "write": "SEARCH_BASE", "data": base},
+                     {"cycle": go, "write": "SEARCH_CONTROL", "data": 1}] + list(extra))
+
+
+# Square generator
+def test_square_values_at_quadrant_edges():
+    print("square: I and Q at the first and last angle of every quadrant")
+    lut_i, lut_q = square_lut()
+    expected = {0x0000: (24, 24), 0x3FFF: (24, 24), 0x4000: (-24, 24), 0x7FFF: (-24, 24),
+                0x8000: (-24, -24), 0xBFFF: (-24, -24), 0xC000: (24, -24), 0xFFFF: (24, -24)}
+    for theta, (i_value, q_value) in expected.items():
+        assert (lut_i[theta], lut_q[theta]) == (i_value, q_value), hex(theta)
+    assert np.count_nonzero(lut_i < 0) == 32768 and np.count_nonzero(lut_q < 0) == 32768
+
+
+def test_square_lanes_and_reference_signs():
+    print("square: one tone at a = 0 sums to +-24 x 128 in its channel, and demodulates to 2L per sample")
+    ops = base_ops([{"cycle": 14, "write": "EXCITATION", "data": 1}])
+    tones = 64
+    case = prepare_case({"tones": tones, "cycles": 6000, "ops": ops,
+                         "tone_set": {"kind": "fixed", "words": [0], "bank": 1, "amp": 0, "count": 1,
+                                      "random_phase": False}})
+    model = BlockModel(tones, case["cycles"], case["accesses"], case["converter"], progress=None).run()
+    control = model.control
+    assert all(window.excite == SQUARE for window in control.windows)
+    x_re, x_im, _ = datapath.channel_sums(control)
+    window = control.windows[0]
+    params = control.params[window.params]
+    tone = int(np.nonzero(params.enable)[0][0])
+    channel = tone // (tones // 16)
+    magnitudes = np.abs(x_re[window.start:window.start + 32, channel] << 4)
+    assert set(magnitudes.tolist()) == {24 * 128}
+    assert np.count_nonzero(x_re[window.start:window.start + 32]) == 32
+
+
+# Phase plan
+def test_xorshift32_from_seed_one():
+    print("plan: xorshift32 from x0 = 1 and the dither of the first four tones")
+    x = 1
+    values = []
+    for _ in range(4):
+        x = xorshift32(x)
+        values.append(x)
+    assert values == [0x00042021, 0x04080601, 0x9DCCA8C5, 0x1255994F]
+    assert dither(1, 4).tolist() == [0x0004, 0x0408, 0x9DCC, 0x1255]
+    assert xorshift32(0xDEADBEEF) == 0x477D20B7
+
+
+def test_dither_of_reduced_build_is_product_prefix():
+    print("plan: the 64-tone dither is the first 64 of the 1,024-tone dither")
+    assert np.array_equal(dither(0x12345678, 1024)[:64], dither(0x12345678, 64))
+    offsets = Plan(True, 1).offsets(np.array([0xFFFF, 0, 0, 0]))
+    assert offsets.tolist() == [0x0003, 0x0408, 0x9DCC, 0x1255]
+    assert PLAN_RESET.offsets(np.array([5, 6])).tolist() == [5, 6]
+
+
+def test_commit_with_plan_stages_dither_and_lands_it():
+    print("plan: COMMIT with SWAP, NEW_N and PLAN dithers the offsets and sets the plan in force at the landing")
+    ops = base_ops([{"cycle": 20, "write": "PLAN_NEXT", "data": 1},
+                    {"cycle": 22, "write": "PLAN_NEXT_SEED", "data": 1},
+                    {"cycle": 1400, "read": "PLAN_ACTIVE"},
+                    {"cycle": 1402, "read": "PLAN_ACTIVE_SEED"}], commit=3 | COMMIT_PLAN)
+    control = control_run(ops, windows=3)
+    params = control.params[control.windows[0].params]
+    assert np.array_equal(params.offset, dither(1, 64))
+    assert control.plan_active == Plan(True, 1)
+    assert by_cycle(control, 1400).read_data == 1 and by_cycle(control, 1402).read_data == 1
+
+
+def test_commit_with_plan_alone_restages_active_bank():
+    print("plan: COMMIT with PLAN alone keeps the bank and N, and a later SWAP keeps the plan in force")
+    ops = base_ops([{"cycle": 20, "write": "PLAN_NEXT", "data": 1},
+                    {"cycle": 22, "write": "PLAN_NEXT_SEED", "data": 99},
+                    {"cycle": 1500, "write": "COMMIT", "data": COMMIT_PLAN},
+                    {"cycle": 5000, "write": "PLAN_NEXT", "data": 0},
+                    {"cycle": 5002, "write": "COMMIT", "data": 1}])
+    control = control_run(ops, windows=6)
+    assert control.landings[:3] == [FIRST, FIRST + LENGTH, FIRST + 2 * LENGTH]
+    second = control.params[control.windows[1].params]
+    assert second.modulus == LENGTH
+    assert np.array_equal(second.offset, dither(99, 64))
+    assert np.array_equal(second.word, np.array(WORDS * 8) % LENGTH)
+    third = control.params[control.windows[2].params]
+    assert np.array_equal(third.word, np.zeros(64, dtype=np.int64))
+    assert np.array_equal(third.offset, dither(99, 64))
+    assert control.plan_active == Plan(True, 99)
+
+
+def test_sweep_step_keeps_dither():
+    print("plan: a sweep step stages every tone with its dither")
+    ops = base_ops([{"cycle": 20, "write": "PLAN_NEXT", "data": 1},
+                    {"cycle": 22, "write": "PLAN_NEXT_SEED", "data": 5},
+                    {"cycle": 1392, "write": "SWEEP_STEP", "data": 3},
+                    {"cycle": 1400, "write": "SWEEP_CONTROL", "data": 1}], commit=3 | COMMIT_PLAN)
+    control = control_run(ops, windows=3)
+    step = control.params[control.windows[1].params]
+    assert np.array_equal(step.offset, dither(5, 64))
+    assert np.array_equal(step.word, (np.array(WORDS * 8) + 3) % LENGTH)
+
+
+# Rejected requests
+def test_crest_rejections():
+    print("crest: value and state rejections with their error bits")
+    ops = base_ops([{"cycle": 20, "write": "PLAN_NEXT_SEED", "data": 0},
+                    {"cycle": 22, "write": "SEARCH_COUNT", "data": 0},
+                    {"cycle": 24, "write": "SEARCH_COUNT", "data": 17},
+                    {"cycle": 26, "write": "SEARCH_CONTROL", "data": 3},
+                    {"cycle": 28, "write": "SEARCH_BASE", "data": 0},
+                    {"cycle": 30, "write": "SEARCH_CONTROL", "data": 1},
+                    {"cycle": 32, "write": "SEARCH_COUNT", "data": 2},
+                    {"cycle": 34, "write": "SEARCH_BASE", "data": 0xFFFFFFFF},
+                    {"cycle": 36, "write": "SEARCH_CONTROL", "data": 1},
+                    {"cycle": 38, "write": "SEARCH_BASE", "data": 0xFFFFFFFE},
+                    {"cycle": 40, "write": "SEARCH_CONTROL", "data": 1},
+                    {"cycle": 42, "write": "PLAN_ACTIVE", "data": 1},
+                    {"cycle": 44, "read": 0x318},
+                    {"cycle": 46, "write": "SEARCH_CONTROL", "data": 2},
+                    {"cycle": 48, "write": "TRACK_MODE", "data": 1},
+                    {"cycle": 50, "write": "EXCITATION", "data": 1},
+                    {"cycle": 52, "write": "TRACK_MODE", "data": 0},
+                    {"cycle": 54, "write": "EXCITATION", "data": 1},
+                    {"cycle": 56, "write": "COMMIT", "data": 0}])
+    control = control_run(ops, windows=2)
+    expected = {20: "VALUE_REJECTED", 22: "VALUE_REJECTED", 24: "VALUE_REJECTED", 26: "VALUE_REJECTED",
+                30: "VALUE_REJECTED", 32: None, 36: "VALUE_REJECTED", 40: "SWEEP_REJECTED", 42: "ADDRESS",
+                44: "ADDRESS", 46: None, 48: None, 50: "SWEEP_REJECTED", 52: None, 54: None, 56: "VALUE_REJECTED"}
+    for cycle, name in expected.items():
+        assert error_name(control, cycle) == name, cycle
+    assert control.plan_next == PLAN_RESET
+    assert control.search.count == 2 and control.search.base == 0xFFFFFFFE and control.search.runs == []
+    assert control.excite_written == SQUARE
+
+
+def test_track_mode_rejected_while_excitation_held():
+    print("crest: TRACK_MODE RUN is rejected while an excitation write is held, and accepted after its landing")
+    ops = base_ops([{"cycle": 1400, "write": "EXCITATION", "data": 1},
+                    {"cycle": 1402, "read": "EXCITATION_STATUS"},
+                    {"cycle": 1404, "write": "TRACK_MODE", "data": 1},
+                    {"cycle": 1406, "write": "TRACK_MODE", "data": 0},
+                    {"cycle": 4000, "read": "EXCITATION_STATUS"},
+                    {"cycle": 4002, "write": "TRACK_MODE", "data": 1}])
+    control = control_run(ops, windows=3)
+    assert by_cycle(control, 1402).read_data == 0b10
+    assert error_name(control, 1404) == "SWEEP_REJECTED"
+    assert error_name(control, 1406) is None
+    assert by_cycle(control, 4000).read_data == 0b01
+    assert error_name(control, 4002) is None
+    assert [window.excite for window in control.windows[:2]] == [0, SQUARE]
+    assert control.error & (1 << ERROR_BITS["SWEEP_REJECTED"])
+
+
+# Search sequence
+def test_search_candidates_land_two_windows_apart():
+    print("search: four candidates, each held two windows, the best committed at the last report")
+    control = control_run(search_ops(), choices={0: 1})
+    run = control.search.runs[0]
+    landings = [entry["landing"] for entry in run.candidates]
+    assert landings == [FIRST + 1 * LENGTH, FIRST + 3 * LENGTH, FIRST + 5 * LENGTH, FIRST + 7 * LENGTH]
+    assert [entry["start"] for entry in run.candidates] == [landing + LENGTH for landing in landings]
+    assert run.last_report == 2 * (FIRST + 8 * LENGTH + LENGTH + 24)
+    assert run.committed == 1 and run.best_landing == FIRST + 10 * LENGTH
+    assert run.until == 2 * run.best_landing and run.outcome == "done"
+    assert control.plan_active == Plan(True, 78)
+    assert [control.params[window.params].offset.tolist() == dither(77 + c, 64).tolist()
+            for c, window in zip(range(4), control.windows[1:8:2])] == [True] * 4
+
+
+def test_search_last_candidate_stays():
+    print("search: when the last candidate is best nothing is committed")
+    control = control_run(search_ops(count=2))
+    run = control.search.runs[0]
+    assert run.committed == 1 and run.best_landing is None
+    assert run.until == run.last_report + 1
+    assert control.plan_active == Plan(True, 78)
+
+
+def test_search_stop_lets_started_candidate_land():
+    print("search: STOP while candidate 1 waits lands it at its pass's decision index and ends the search")
+    stop = 2 * (FIRST + LENGTH) + 300
+    control = control_run(search_ops(extra=[{"cycle": stop, "write": "SEARCH_CONTROL", "data": 2},
+                                            {"cycle": stop + 2, "write": "COMMIT", "data": 1}]), windows=8)
+    run = control.search.runs[0]
+    assert run.ended == stop + 1
+    assert run.candidates[1]["landing"] == FIRST + 2 * LENGTH
+    assert run.candidates[2]["landing"] is None
+    assert run.until == 2 * (FIRST + 2 * LENGTH) and run.outcome == "ended"
+    assert error_name(control, stop + 2) == "SWEEP_REJECTED"
+
+
+def test_search_rejects_while_running():
+    print("search: COMMIT, GO, TRACK_MODE and EXCITATION are rejected while the search runs")
+    ops = search_ops(extra=[{"cycle": 3010, "write": "COMMIT", "data": 4},
+                            {"cycle": 3012, "write": "SEARCH_CONTROL", "data": 1},
+                            {"cycle": 3014, "write": "SWEEP_CONTROL", "data": 1},
+                            {"cycle": 3016, "write": "TRACK_MODE", "data": 0},
+                            {"cycle": 3018, "write": "EXCITATION", "data": 1},
+                            {"cycle": 3020, "write": "HEADROOM", "data": 3}])
+    control = control_run(ops, windows=4)
+    for cycle in (3010, 3012, 3014, 3016, 3018):
+        assert error_name(control, cycle) == "SWEEP_REJECTED", cycle
+    assert error_name(control, 3020) is None
+
+
+# Meter arithmetic
+def test_power_above_two_to_48():
+    print("meter: a window of 65,534 x 8 samples beyond full scale sums to more than 2^48")
+    length = 65534
+    samples = 8 * length
+    yr_re = np.full(samples, 40000, dtype=np.int64)
+    yr_im = np.full(samples, -40000, dtype=np.int64)
+    report = measure_window(yr_re, yr_im, np.zeros(length, dtype=bool), 0, length)
+    assert report.power == samples * (32767 ** 2 + 32768 ** 2) == 1125831188938736
+    assert report.power > 1 << 48
+    assert report.peak == 40000 and report.dac_sats == samples and report.csum_sats == 0
+
+
+def test_ranking_ties_keep_earlier_candidate():
+    print("meter: saturations rank ahead of the peak, and a tie keeps the earlier candidate")
+
+    class Run:
+        count = 4
+        ended = None
+        last_report = 400
+        candidates = [{"time": 8 * c, "report": 100 * (c + 1)} for c in range(4)]
+
+    results = [measure_window(np.array(values), np.zeros(len(values), dtype=np.int64),
+                              np.array(clips, dtype=bool), 0, len(clips))
+               for values, clips in (([300] * 8, [0]), ([200] * 8, [0]), ([200] * 8, [0]), ([100] * 8, [1]))]
+    found = [Report(None, 100 * (c + 1), 8 * c, result) for c, result in enumerate(results)]
+    outcome = rank([Run()], found)[0]
+    assert [rank_key(result) for result in results] == [(0, 300), (0, 200), (0, 200), (1, 100)]
+    assert outcome["best"] == 1 and outcome["last"] == 400
