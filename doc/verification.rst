@@ -88,6 +88,11 @@ After the last listed transfer, and no earlier than the run length, the bus-func
 
 An access to the per-tone capture region (0x4000 to 0x7FFF) fails the run when it waits more than T/2 + 32 cycles for ``pready``, the bound that the interface chapter gives. The wait is counted from the first cycle of the access phase.
 
+Crest meter and search
+~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench has no meter or search of its own. The model computes the report of every reported window from the synthesis bank's samples before the output saturation, ranks each search's candidates and commits the best as the block would, and the generator turns the results into read data in ``apb.txt``. A case that writes the crest page (0x300 to 0x37F) therefore has every register of the page read at the end of the run, ahead of the counter reads, and any read of the page that a case lists is checked as well. A report is exact to the cycle, so a read of a result register is checked in every cycle, while the running, done and ended bits of ``SEARCH_STATUS`` are left unchecked within 8 cycles of GO and of the search's end. In SQUARE mode the DAC comparison and the frames check the square lanes and the reference signs. The generator refuses a case whose SQUARE windows run a tone set that breaks the square-mode pair rule, unless the case sets ``square_collisions`` to run that collision on purpose. ``dv/model/README.rst`` gives the case fields and the readings the model takes where the specification leaves timing open.
+
 Converter model
 ~~~~~~~~~~~~~~~
 
