@@ -21,8 +21,9 @@ module tbx_change
     output fe_cfg_t                        fe_cfg,
     // Only the request and the offsets of a tracking pass are taken here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  track_status_t                  track_status
+    input  track_status_t                  track_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  crest_report_t                  crest_report
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -37,6 +38,12 @@ module tbx_change
   localparam int unsigned FE_IQ_ENABLE = 12;
   localparam int unsigned CAPTURE_ON = 0;
   localparam int unsigned CAPTURE_SELECT_LSB = 4;
+
+  // Plan after reset, off with seed 1
+  localparam plan_t PLAN_INIT = '{enable: 1'b0, seed: SEED_BITS'(1)};
+
+  // Count step of two cycles
+  localparam logic [31:0] START_TIME_LEAD = 32'(2 * SAMPLES_PER_CYCLE);
 
   // Tone table interface
   typedef struct packed {
@@ -56,6 +63,7 @@ module tbx_change
     logic [WINDOW_BITS-1:0] n;
     logic [WINDOW_BITS-1:0] offset;
     logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
+    plan_t                  plan;
   } table_req_t;
 
   typedef struct packed {
@@ -84,11 +92,18 @@ module tbx_change
   logic                            track_start;
   logic                            cancel;
   logic                            track_landed;
+  plan_t                           plan_pending;
+  plan_t                           plan_active;
+  plan_t                           plan_stage;
+  logic                            search_pass;
+  logic        [             31:0] start_time;
 
   table_req_t                      table_req;
   table_rsp_t                      table_rsp;
   sweep_req_t                      sweep_req;
   sweep_rsp_t                      sweep_rsp;
+  search_req_t                     search_req;
+  search_rsp_t                     search_rsp;
   settings_req_t                   settings_req;
   settings_rsp_t                   settings_rsp;
 
@@ -127,13 +142,13 @@ module tbx_change
       stage_bank    <= active_bank;
       n_pending     <= time_rsp.n_active;
       sweep_owned   <= 1'b0;
-    end else if (sweep_rsp.pass) begin
+    end else if (sweep_rsp.pass || search_pass) begin
       pending       <= 1'b1;
       pending_swap  <= 1'b0;
       pending_new_n <= 1'b0;
       stage_bank    <= active_bank;
       n_pending     <= time_rsp.n_active;
-      sweep_owned   <= 1'b1;
+      sweep_owned   <= sweep_rsp.pass;
     end else if (sweep_rsp.cancel) begin
       pending       <= 1'b0;
       pending_swap  <= 1'b0;
@@ -144,6 +159,37 @@ module tbx_change
       pending_new_n <= 1'b0;
       active_bank   <= active_bank ^ pending_swap;
       off_pending   <= 1'b0;
+    end
+  end
+
+  // Stage every pass with the pending plan
+  // Only a commit with PLAN and a search candidate or best bring a new plan. Every other pass
+  // stages with the plan in force, which the pending plan equals while no change is pending.
+  assign search_pass = search_rsp.pass;
+
+  always_comb begin
+    plan_stage = plan_pending;
+    if (req.commit && req.plan) begin
+      plan_stage = req.crest.plan_next;
+    end else if (search_pass) begin
+      plan_stage = '{enable: 1'b1, seed: search_rsp.seed};
+    end
+  end
+
+  // Land the pending plan with the change
+  // A search candidate starts its pass in the cycle of the previous landing, so the plan in force
+  // takes the old pending plan while the pending plan takes the new one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_pending <= PLAN_INIT;
+      plan_active  <= PLAN_INIT;
+    end else begin
+      if (table_req.stage_start) begin
+        plan_pending <= plan_stage;
+      end
+      if (time_rsp.landed) begin
+        plan_active <= plan_pending;
+      end
     end
   end
 
@@ -171,6 +217,8 @@ module tbx_change
   assign settings_req.write_phase        = req.write_phase;
   assign settings_req.write_track        = req.write_setting;
   assign settings_req.write_capture      = req.write_capture;
+  assign settings_req.write_excite       = req.crest.write_excite;
+  assign settings_req.excite             = req.crest.excite;
   assign settings_req.headroom           = req.wdata[HEADROOM_BITS-1:0];
   assign settings_req.fields.input_sel   = input_sel_e'(req.wdata[1:0]);
   assign settings_req.fields.dc_enable   = req.wdata[FE_DC_ENABLE];
@@ -222,6 +270,41 @@ module tbx_change
       .rsp  (sweep_rsp)
   );
 
+  // Take the timestamp of the next window start one cycle early
+  // The start pulse comes in the cycle before the one whose count the descriptor takes, so the
+  // count is stepped twice here. No counter load falls in either cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_time <= '0;
+    end else begin
+      start_time <= time_rsp.count[31:0] + START_TIME_LEAD;
+    end
+  end
+
+  // Search sequencer
+  // An accepted engine stop or restart and a counter load end the search like its own STOP.
+  assign search_req.go         = req.crest.search_go;
+  assign search_req.stop       = req.crest.search_stop || time_rsp.load
+      || ((req.stop || req.start) && time_rsp.state == SEQ_RUNNING);
+  assign search_req.count      = req.crest.search_count;
+  assign search_req.base       = req.crest.search_base;
+  assign search_req.win_start  = time_rsp.win_start;
+  assign search_req.landed     = time_rsp.landed;
+  assign search_req.start_time = start_time;
+  assign search_req.staged     = table_rsp.stage_ready;
+  assign search_req.report     = crest_report;
+
+  tbx_search #(
+      .CFG  (CFG),
+      .req_t(search_req_t),
+      .rsp_t(search_rsp_t)
+  ) u_search (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (search_req),
+      .rsp  (search_rsp)
+  );
+
   // Tone table and staging pass
   assign table_req.complete     = req.complete;
   assign table_req.host_en      = req.host_en;
@@ -232,13 +315,14 @@ module tbx_change
   assign table_req.active_bank  = active_bank;
   assign table_req.pending_swap = pending_swap;
   assign table_req.stage_bank   = stage_bank;
-  assign table_req.stage_start  = cancel || sweep_rsp.pass || track_start;
+  assign table_req.stage_start  = cancel || sweep_rsp.pass || search_pass || track_start;
   assign table_req.stage_cancel = sweep_rsp.cancel || (cancel && track_pending);
   assign table_req.stage_track  = track_start || (track_pass && !cancel);
   assign table_req.landed       = time_rsp.landed || track_landed;
   assign table_req.n            = n_pending;
   assign table_req.offset       = sweep_owned ? sweep_rsp.offset : '0;
   assign table_req.pass_offset  = track_status.pass_offset;
+  assign table_req.plan         = plan_stage;
 
   tbx_table #(
       .CFG  (CFG),
@@ -260,14 +344,14 @@ module tbx_change
 
   assign settings_write = settings_req.write_headroom || settings_req.write_control
       || settings_req.write_gain || settings_req.write_phase || settings_req.write_track
-      || settings_req.write_capture;
+      || settings_req.write_capture || settings_req.write_excite;
   assign settings_ready = !time_rsp.settings_landed
       && (settings_rsp.pending || (settings_write && time_rsp.state != SEQ_IDLE));
 
   // Outputs to the other units
   assign time_req.start          = req.start;
   assign time_req.stop           = req.stop;
-  assign time_req.change_ready   = table_rsp.stage_ready && !sweep_rsp.hold;
+  assign time_req.change_ready   = table_rsp.stage_ready && !sweep_rsp.hold && !search_rsp.hold;
   assign time_req.change_new_n   = pending_new_n;
   assign time_req.n_pending      = n_pending;
   assign time_req.settings_ready = settings_ready;
@@ -307,6 +391,11 @@ module tbx_change
   assign rsp.cancel              = cancel;
   assign rsp.pass_read           = table_rsp.pass_read;
   assign rsp.pass_tone           = table_rsp.pass_tone;
+  assign rsp.excite_written      = settings_rsp.excite_written;
+  assign rsp.excite_now          = settings_rsp.excite;
+  assign rsp.excite_held         = settings_rsp.excite_held;
+  assign rsp.plan_active         = plan_active;
+  assign rsp.search              = search_rsp;
 
   // Count the loop as on once its setting is in force and the engine may start
   // A return to OFF then restores the table words even before the first window with the loop on.
@@ -377,6 +466,28 @@ module tbx_change
   a_track_pass_pending :
   assert property (@(posedge clk) disable iff (checks_off) track_pass |-> track_pending)
   else $error("tbx_change: tracking pass without its change");
+
+  // Plans and the search
+  a_plan_settled :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !pending |-> plan_pending == plan_active)
+  else $error("tbx_change: pending plan differs from the plan in force with no change pending");
+
+  a_plan_seed_legal :
+  assert property (@(posedge clk) disable iff (checks_off)
+      plan_pending.seed != '0 && plan_active.seed != '0)
+  else $error("tbx_change: plan with seed zero");
+
+  a_search_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      search_rsp.running |-> !sweep_rsp.running && !req.commit && !req.sweep_go)
+  else $error("tbx_change: commit, sweep or GO beside a running search");
+
+  a_search_pass_idle :
+  assert property (@(posedge clk) disable iff (checks_off)
+      search_pass |-> !table_rsp.stage_busy && (!pending || time_rsp.landed)
+      && !sweep_rsp.pass && !cancel && !track_start)
+  else $error("tbx_change: search pass started over another pass or a pending change");
 
   // Sweep and settings
   a_sweep_no_commit :

@@ -68,6 +68,7 @@ module tbx_main_regs
   localparam int unsigned CONTROL_STOP = 1;
   localparam int unsigned COMMIT_SWAP = 0;
   localparam int unsigned COMMIT_NEW_N = 1;
+  localparam int unsigned COMMIT_PLAN = 2;
   localparam int unsigned SWEEP_GO = 0;
   localparam int unsigned SWEEP_STOP = 1;
   localparam int unsigned SWEEP_RUNNING = 16;
@@ -262,9 +263,9 @@ module tbx_main_regs
       end
 
       if (word_select[ADDR_COMMIT[7:2]]) begin
-        if (!wdata[COMMIT_SWAP] && !wdata[COMMIT_NEW_N]) begin
+        if (!wdata[COMMIT_SWAP] && !wdata[COMMIT_NEW_N] && !wdata[COMMIT_PLAN]) begin
           fail[ERR_VALUE] = 1'b1;
-        end else if (status.sweep_running) begin
+        end else if (status.sweep_running || status.search.running) begin
           fail[ERR_SWEEP] = 1'b1;
         end else if (status.pending) begin
           fail[ERR_COMMIT] = 1'b1;
@@ -310,8 +311,8 @@ module tbx_main_regs
       if (word_select[ADDR_SWEEP_CONTROL[7:2]]) begin
         if (wdata[SWEEP_GO] && wdata[SWEEP_STOP]) begin
           fail[ERR_VALUE] = 1'b1;
-        end else if (wdata[SWEEP_GO] && (status.sweep_running || status.pending
-            || time_rsp.state != SEQ_RUNNING || track_busy)) begin
+        end else if (wdata[SWEEP_GO] && (status.sweep_running || status.search.running
+            || status.pending || time_rsp.state != SEQ_RUNNING || track_busy)) begin
           fail[ERR_SWEEP] = 1'b1;
         end else begin
           write_sweep_go   = wdata[SWEEP_GO];
@@ -402,6 +403,7 @@ module tbx_main_regs
   assign ctl.commit         = access && write_commit;
   assign ctl.swap           = wdata[COMMIT_SWAP];
   assign ctl.new_n          = wdata[COMMIT_NEW_N];
+  assign ctl.plan           = wdata[COMMIT_PLAN];
   assign ctl.write_error    = access && write_error;
   assign ctl.sweep_go       = access && write_sweep_go;
   assign ctl.sweep_stop     = access && write_sweep_stop;

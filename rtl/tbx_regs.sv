@@ -31,10 +31,7 @@ module tbx_regs
     output capture_ctl_t                   capture_ctl,
     input  capture_status_t                capture_status,
     input  event_status_t                  event_status,
-    // PLACEHOLDER: the crest page takes the meter's reports
-    /* verilator lint_off UNUSEDSIGNAL */
     input  crest_report_t                  crest_report
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned TONES = CFG.tones;
@@ -58,6 +55,10 @@ module tbx_regs
   localparam logic [1:0] PAGE_TRACK = 2'b00;
   localparam logic [1:0] PAGE_CAPTURE = 2'b01;
 
+  // Crest page at 0x300 to 0x37F
+  localparam int unsigned CREST_PAGE_BITS = 3;
+  localparam logic [CREST_PAGE_BITS-1:0] PAGE_CREST = 3'b110;
+
   // Per-tone tracking and capture regions
   localparam int unsigned REGION_BITS = 14;
   localparam int unsigned REGION_TONE_LSB = 4;
@@ -65,7 +66,7 @@ module tbx_regs
   localparam int unsigned REGION_TONE_FIELD = REGION_BITS - REGION_TONE_LSB;
 
   // Units that answer an access, one select bit each
-  localparam int unsigned SELECTS = 7;
+  localparam int unsigned SELECTS = 8;
   localparam int unsigned SELECT_MAIN = 0;
   localparam int unsigned SELECT_MON = 1;
   localparam int unsigned SELECT_PPS = 2;
@@ -73,6 +74,7 @@ module tbx_regs
   localparam int unsigned SELECT_CAPTURE = 4;
   localparam int unsigned SELECT_TABLE = 5;
   localparam int unsigned SELECT_REGION = 6;
+  localparam int unsigned SELECT_CREST = 7;
 
   // Main page interface
   typedef struct packed {
@@ -90,6 +92,7 @@ module tbx_regs
     logic                     commit;
     logic                     swap;
     logic                     new_n;
+    logic                     plan;
     logic                     write_error;
     logic                     sweep_go;
     logic                     sweep_stop;
@@ -114,6 +117,7 @@ module tbx_regs
     logic                     commit;
     logic                     swap;
     logic                     new_n;
+    logic                     plan;
     logic [WINDOW_BITS-1:0]   n_next;
     logic                     sweep_go;
     logic                     sweep_stop;
@@ -136,6 +140,7 @@ module tbx_regs
     logic                     table_bank;
     logic [TONE_BITS-1:0]     table_tone;
     logic [ENTRY_BITS-1:0]    host_entry;
+    crest_page_ctl_t          crest;
   } change_req_t;
 
   typedef struct packed {
@@ -163,6 +168,11 @@ module tbx_regs
     logic                     cancel;
     logic                     pass_read;
     logic [TONE_INDEX_BITS-1:0] pass_tone;
+    excite_e                  excite_written;
+    excite_e                  excite_now;
+    logic                     excite_held;
+    plan_t                    plan_active;
+    search_rsp_t              search;
   } change_rsp_t;
 
   // Mode writes of the tracking page
@@ -202,6 +212,7 @@ module tbx_regs
   logic                         next_page_hit;
   logic                         next_table_hit;
   logic                         next_region_hit;
+  logic                         next_crest_hit;
   logic     [      SELECTS-1:0] next_select;
   logic     [      SELECTS-1:0] unit_select;
   logic     [      SELECTS-1:0] read_select;
@@ -226,6 +237,10 @@ module tbx_regs
   page_rsp_t                    capture_page_rsp;
   capture_cfg_t                 capture_cfg;
   logic                         write_capture;
+  page_req_t                    crest_page_req;
+  page_rsp_t                    crest_page_rsp;
+  crest_page_ctl_t              crest_page_ctl;
+  logic                         track_busy;
   logic                         ready;
   logic     [APB_DATA_BITS-1:0] rdata;
   logic     [   ERROR_BITS-1:0] fail;
@@ -290,6 +305,8 @@ module tbx_regs
   assign next_table_hit = (apb_req.paddr[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]
       == ADDR_TABLE[APB_ADDR_BITS-1:TABLE_BANK_BIT+1]) && request_aligned && table_in_range;
   assign next_region_hit = apb_req.paddr[REGION_BITS] && request_aligned && region_in_range;
+  assign next_crest_hit = (apb_req.paddr[APB_ADDR_BITS-1:10] == '0)
+      && (apb_req.paddr[PAGE_SELECT_LSB+:CREST_PAGE_BITS] == PAGE_CREST) && request_aligned;
 
   // Select the answering unit
   // The hits exclude each other, and a write with partial strobes selects nothing.
@@ -304,6 +321,7 @@ module tbx_regs
         && apb_req.paddr[PAGE_SELECT_LSB+:2] == PAGE_CAPTURE;
     next_select[SELECT_TABLE] = next_table_hit;
     next_select[SELECT_REGION] = next_region_hit;
+    next_select[SELECT_CREST] = next_crest_hit;
     if (next_strobe_fail) begin
       next_select = '0;
     end
@@ -334,6 +352,9 @@ module tbx_regs
   assign region_done = region_track ? track_status.region_done : capture_status.region_done;
   assign region_rdata = region_track ? track_status.region_rdata : capture_status.region_rdata;
 
+  // Count the loop as busy while its mode is on or it is still on
+  assign track_busy = (track_mode != TRACK_OFF) || change_rsp.loop_on;
+
   // Answer the access
   // A write with partial strobes selects no unit, and the address rule rejects it, as it rejects
   // a region write above the second word.
@@ -348,7 +369,8 @@ module tbx_regs
         | ({ERROR_BITS{unit_select[SELECT_MON]}} & mon_page_rsp.fail)
         | ({ERROR_BITS{unit_select[SELECT_PPS]}} & pps_page_rsp.fail)
         | ({ERROR_BITS{unit_select[SELECT_TRACK]}} & track_page_rsp.fail)
-        | ({ERROR_BITS{unit_select[SELECT_CAPTURE]}} & capture_page_rsp.fail);
+        | ({ERROR_BITS{unit_select[SELECT_CAPTURE]}} & capture_page_rsp.fail)
+        | ({ERROR_BITS{unit_select[SELECT_CREST]}} & crest_page_rsp.fail);
 
     if (unit_select[SELECT_TABLE] && write) begin
       if (table_bank == change_rsp.active_bank || change_rsp.pending_swap) begin
@@ -381,7 +403,8 @@ module tbx_regs
       || (unit_select[SELECT_MON] && mon_page_rsp.fail[ERR_ADDRESS])
       || (unit_select[SELECT_PPS] && pps_page_rsp.fail[ERR_ADDRESS])
       || (unit_select[SELECT_TRACK] && track_page_rsp.fail[ERR_ADDRESS])
-      || (unit_select[SELECT_CAPTURE] && capture_page_rsp.fail[ERR_ADDRESS]);
+      || (unit_select[SELECT_CAPTURE] && capture_page_rsp.fail[ERR_ADDRESS])
+      || (unit_select[SELECT_CREST] && crest_page_rsp.fail[ERR_ADDRESS]);
 
   // Combine the read data of the selected unit
   always_comb begin
@@ -400,7 +423,8 @@ module tbx_regs
       | ({APB_DATA_BITS{read_select[SELECT_TRACK]}} & track_page_rsp.rdata)
       | ({APB_DATA_BITS{read_select[SELECT_CAPTURE]}} & capture_page_rsp.rdata)
       | ({APB_DATA_BITS{read_select[SELECT_TABLE]}} & table_rdata)
-      | ({APB_DATA_BITS{read_select[SELECT_REGION]}} & region_rdata);
+      | ({APB_DATA_BITS{read_select[SELECT_REGION]}} & region_rdata)
+      | ({APB_DATA_BITS{read_select[SELECT_CREST]}} & crest_page_rsp.rdata);
 
   // Hold pready low through the synchronized reset
   // Every flop is in reset then anyway, so only the port needs the gate.
@@ -451,10 +475,12 @@ module tbx_regs
     pps_page_req        = mon_page_req;
     track_page_req      = mon_page_req;
     capture_page_req    = mon_page_req;
+    crest_page_req      = mon_page_req;
     mon_page_req.access = access && unit_select[SELECT_MON];
     pps_page_req.access = access && unit_select[SELECT_PPS];
     track_page_req.access = access && unit_select[SELECT_TRACK];
     capture_page_req.access = access && unit_select[SELECT_CAPTURE];
+    crest_page_req.access = access && unit_select[SELECT_CREST];
   end
 
   tbx_main_regs #(
@@ -472,7 +498,7 @@ module tbx_regs
       .fe_status (fe_status),
       .events    (events),
       .error_bits(error_bits),
-      .track_busy((track_mode != TRACK_OFF) || change_rsp.loop_on),
+      .track_busy(track_busy),
       .ctl       (main_ctl)
   );
 
@@ -536,6 +562,22 @@ module tbx_regs
       .write_mode    (write_capture)
   );
 
+  tbx_crest_regs #(
+      .req_t   (page_req_t),
+      .rsp_t   (page_rsp_t),
+      .status_t(change_rsp_t)
+  ) u_crest_regs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (crest_page_req),
+      .rsp       (crest_page_rsp),
+      .status    (change_rsp),
+      .time_rsp  (time_rsp),
+      .track_busy(track_busy),
+      .report    (crest_report),
+      .ctl       (crest_page_ctl)
+  );
+
   // Changes, held settings and the tone table
   assign change_req.complete       = complete;
   assign change_req.start          = main_ctl.start;
@@ -543,6 +585,7 @@ module tbx_regs
   assign change_req.commit         = main_ctl.commit;
   assign change_req.swap           = main_ctl.swap;
   assign change_req.new_n          = main_ctl.new_n;
+  assign change_req.plan           = main_ctl.plan;
   assign change_req.n_next         = main_ctl.n_next;
   assign change_req.sweep_go       = main_ctl.sweep_go;
   assign change_req.sweep_stop     = main_ctl.sweep_stop;
@@ -565,6 +608,7 @@ module tbx_regs
   assign change_req.table_bank     = table_bank;
   assign change_req.table_tone     = table_tone;
   assign change_req.host_entry     = {wdata[WORD1_ENABLE], wdata[AMP_BITS-1:0], word0};
+  assign change_req.crest          = crest_page_ctl;
 
   tbx_change #(
       .CFG  (CFG),
@@ -580,13 +624,14 @@ module tbx_regs
       .stage_wr(stage_wr),
       .headroom(headroom),
       .fe_cfg  (fe_cfg),
-      .track_status(track_status)
+      .track_status(track_status),
+      .crest_report(crest_report)
   );
 
   assign tone_cfg.n_pending = change_rsp.n_pending;
   assign tone_cfg.delay     = main_ctl.delay;
   assign tone_cfg.delay_wr  = main_ctl.delay_wr;
-  assign tone_cfg.excite    = EXCITE_SINE;  // PLACEHOLDER: the excitation mode in force
+  assign tone_cfg.excite    = change_rsp.excite_now;
 
   // Drive the loop
   // A region access is held from its first access cycle to the cycle of region_done.
@@ -661,7 +706,8 @@ module tbx_regs
 
   a_register_no_wait :
   assert property (@(posedge clk) disable iff (checks_off)
-      (access && unit_select[SELECT_CAPTURE:SELECT_MAIN] != '0) |-> ready)
+      (access && (unit_select[SELECT_CAPTURE:SELECT_MAIN] != '0 || unit_select[SELECT_CREST]))
+      |-> ready)
   else $error("tbx_regs: register access waited");
 
   a_respond_copy :

@@ -47,6 +47,11 @@ module tbx_settings
   capture_tag_t                capture_next;
   capture_tag_t                capture_now;
   logic                        capture_take;
+  excite_e                     excite_written;
+  excite_e                     excite_next;
+  excite_e                     excite_now;
+  excite_e                     excite_sample;
+  logic                        excite_held;
   logic    [HEADROOM_BITS-1:0] headroom_line    [HEADROOM_STAGES];
   fe_cfg_t                     fe_slot          [       FE_SLOTS];
   logic    [     FE_SLOTS-1:0] fe_armed;
@@ -56,7 +61,7 @@ module tbx_settings
 
   // Merge this cycle's write
   assign write = req.write_headroom || req.write_control || req.write_gain || req.write_phase
-      || req.write_track || req.write_capture;
+      || req.write_track || req.write_capture || req.write_excite;
   assign held  = (req.state != SEQ_IDLE) || pending;
 
   always_comb begin
@@ -82,6 +87,7 @@ module tbx_settings
 
   assign track_next = req.write_track ? req.track : track_written;
   assign capture_next = req.write_capture ? req.capture : capture_written;
+  assign excite_next = req.write_excite ? req.excite : excite_written;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,11 +95,13 @@ module tbx_settings
       fe_written       <= FE_INIT;
       track_written    <= 1'b0;
       capture_written  <= '0;
+      excite_written   <= EXCITE_SINE;
     end else begin
       headroom_written <= headroom_next;
       fe_written       <= fe_next;
       track_written    <= track_next && !req.track_clear;
       capture_written  <= capture_next;
+      excite_written   <= excite_next;
     end
   end
 
@@ -137,6 +145,29 @@ module tbx_settings
       capture_now <= '0;
     end else if (capture_take) begin
       capture_now <= capture_next;
+    end
+  end
+
+  // Take the excitation mode like the others
+  // The lanes see it one channel sample at a time, so an idle write in the first cycle of a
+  // channel sample reaches them only at the next one, as the index it applies from.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      excite_now    <= EXCITE_SINE;
+      excite_sample <= EXCITE_SINE;
+      excite_held   <= 1'b0;
+    end else begin
+      if (capture_take) begin
+        excite_now <= excite_next;
+      end
+      if (!req.cs_first) begin
+        excite_sample <= capture_take ? excite_next : excite_now;
+      end
+      if (req.landed) begin
+        excite_held <= 1'b0;
+      end else if (req.write_excite && held) begin
+        excite_held <= 1'b1;
+      end
     end
   end
 
@@ -203,6 +234,9 @@ module tbx_settings
   assign rsp.track            = track_now;
   assign rsp.capture_written  = capture_written;
   assign rsp.capture          = capture_take ? capture_next : capture_now;
+  assign rsp.excite_written   = excite_written;
+  assign rsp.excite_held      = excite_held;
+  assign rsp.excite           = excite_sample;
 
 `ifndef SYNTHESIS
   // Keep the reset off the sampled signals
@@ -234,6 +268,15 @@ module tbx_settings
   assert property (@(posedge clk) disable iff (checks_off)
       req.track_clear |-> !req.write_track && track_now)
   else $error("tbx_settings: return to OFF landed with the loop setting off or written");
+
+  a_excite_held_pending :
+  assert property (@(posedge clk) disable iff (checks_off) excite_held |-> pending)
+  else $error("tbx_settings: excitation write held with no settings pending");
+
+  a_excite_steady :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !req.cs_first |-> $stable(excite_sample))
+  else $error("tbx_settings: excitation mode changed inside a channel sample");
 
   a_delay_legal :
   assert property (@(posedge clk) disable iff (checks_off) req.landed |-> req.delay > FE_LEAD)

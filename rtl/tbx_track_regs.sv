@@ -112,7 +112,8 @@ module tbx_track_regs
         OFFSET_MODE: begin
           if (wdata[1:0] == MODE_RESERVED) begin
             fail[ERR_VALUE] = 1'b1;
-          end else if (mode_on && status.sweep_running) begin
+          end else if ((mode_on && (status.sweep_running || status.excite_held))
+              || status.search.running) begin
             fail[ERR_SWEEP] = 1'b1;
           end else if (!mode_on && status.loop_on && status.pending) begin
             fail[ERR_COMMIT] = 1'b1;

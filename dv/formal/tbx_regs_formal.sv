@@ -21,7 +21,8 @@ module tbx_regs_formal
     input pps_status_t pps_status,
     input track_status_t track_status,
     input capture_status_t capture_status,
-    input event_status_t event_status
+    input event_status_t event_status,
+    input crest_report_t crest_report
 );
 
   localparam cfg_t CFG = '{
@@ -83,7 +84,8 @@ module tbx_regs_formal
       .track_status(track_status),
       .capture_ctl   (capture_ctl),
       .capture_status(capture_status),
-      .event_status  (event_status)
+      .event_status  (event_status),
+      .crest_report  (crest_report)
   );
 
   assign access = apb_req.psel && apb_req.penable;
@@ -204,6 +206,9 @@ module tbx_regs_formal
     logic                     track_written;
     capture_cfg_t             capture_cfg;
     capture_tag_t             capture_written;
+    excite_e                  excite_written;
+    plan_t                    plan_pending;
+    plan_t                    plan_active;
   } state_t;
 
   state_t                  now;
@@ -230,14 +235,18 @@ module tbx_regs_formal
           track_cfg: dut.track_cfg,
           track_written: dut.change_rsp.track_written,
           capture_cfg: dut.capture_cfg,
-          capture_written: dut.change_rsp.capture_written
+          capture_written: dut.change_rsp.capture_written,
+          excite_written: dut.change_rsp.excite_written,
+          plan_pending: dut.u_change.plan_pending,
+          plan_active: dut.u_change.plan_active
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_state <= 1'b0;
     end else begin
-      check_state <= rejected_write && !time_rsp.landed && !track_status.request;
+      check_state <= rejected_write && !time_rsp.landed && !track_status.request
+          && !dut.u_change.search_pass;
     end
   end
 

@@ -8,6 +8,7 @@ dv/macros/fakeram_32x46.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_stage.sv
 rtl/tbx_sweep.sv
+rtl/tbx_search.sv
 rtl/tbx_settings.sv
 rtl/tbx_mon_regs.sv
 rtl/tbx_pps_regs.sv
@@ -17,6 +18,7 @@ rtl/tbx_change.sv
 rtl/tbx_main_regs.sv
 rtl/tbx_track_regs.sv
 rtl/tbx_capture_regs.sv
+rtl/tbx_crest_regs.sv
 rtl/tbx_regs.sv
 rtl/tbx_pps.sv
 rtl/tbx_time.sv

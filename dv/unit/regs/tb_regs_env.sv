@@ -91,6 +91,7 @@ module tb_regs_env
   localparam logic [31:0] STOP = 32'h2;
   localparam logic [31:0] SWAP = 32'h1;
   localparam logic [31:0] NEW_N = 32'h2;
+  localparam logic [31:0] PLAN = 32'h4;
   localparam logic [31:0] GO = 32'h1;
   localparam logic [31:0] RETURN = 32'h1;
   localparam logic [31:0] ARM = 32'h1;
@@ -219,6 +220,7 @@ module tb_regs_env
   capture_ctl_t                   capture_ctl;
   capture_status_t                capture_status = '0;
   event_status_t                  event_status = '0;
+  crest_report_t                  crest_report = '0;
   logic       [31:0]              capture_word [TONES] [4];
   int                             capture_latency = 1;
   longint                         capture_busy_until = -1;
@@ -259,7 +261,8 @@ module tb_regs_env
       .track_status(track_status),
       .capture_ctl   (capture_ctl),
       .capture_status(capture_status),
-      .event_status  (event_status)
+      .event_status  (event_status),
+      .crest_report  (crest_report)
   );
 
   tbx_time #(
@@ -1106,7 +1109,8 @@ module tb_regs_env
     write_ok(N_NEXT, 1024);
 
     expect_reject(1'b1, COMMIT, 0, 4'hF, E_VALUE);
-    expect_reject(1'b1, COMMIT, 4, 4'hF, E_VALUE);
+    expect_reject(1'b1, COMMIT, 8, 4'hF, E_VALUE);
+    expect_reject(1'b1, COMMIT, 32'hFFFF_FFF8, 4'hF, E_VALUE);
     expect_reject(1'b1, CONTROL, START | STOP, 4'hF, E_VALUE);
     read_expect(STATUS, 32'h04);
 
@@ -1164,7 +1168,7 @@ module tb_regs_env
     // Keep the sticky bits together until cleared one by one
     apb(1'b1, N_NEXT, 3, 4'hF, rdata, error, done_cycle);
     check(error, "illegal N accepted");
-    apb(1'b0, 16'h0300, 0, 4'h0, rdata, error, done_cycle);
+    apb(1'b0, 16'h0380, 0, 4'h0, rdata, error, done_cycle);
     check(error, "unmapped read accepted");
     read_expect(ERROR, 32'h41);
     write_ok(ERROR, 32'h40);
@@ -1880,6 +1884,7 @@ module tb_regs_env
     check_value("STATUS during the first pass", longint'(rdata & 32'h7F8),
                 longint'(STATUS_SWEEP | 32'h58));
     expect_reject(1'b1, COMMIT, SWAP, 4'hF, E_SWEEP);
+    expect_reject(1'b1, COMMIT, PLAN, 4'hF, E_SWEEP);
     expect_reject(1'b1, SWEEP_CONTROL, GO, 4'hF, E_SWEEP);
     apb(1'b1, entry_address(0, 3, 0), 32'h0001_0002, 4'hF, rdata, error, done_cycle);
     check(!error, "shadow word 0 during a sweep pass");
@@ -2630,6 +2635,7 @@ module tb_regs_env
     check_value("STATUS of the return", longint'(rdata & 32'h398), longint'(STATUS_PENDING | STATUS_STAGING));
     read_expect(TRACK_STATUS, LOOP_ON | RETURN_PENDING);
     expect_reject(1'b1, COMMIT, SWAP, 4'hF, E_COMMIT);
+    expect_reject(1'b1, COMMIT, PLAN, 4'hF, E_COMMIT);
     expect_reject(1'b1, TRACK_MODE, RUN, 4'hF, E_COMMIT);
     expect_reject(1'b1, TRACK_MODE, HOLD, 4'hF, E_COMMIT);
     expect_reject(1'b1, TRACK_MODE, 0, 4'hF, E_COMMIT);
