@@ -19,7 +19,8 @@ module tbx_crest
   localparam int unsigned LANES = SAMPLES_PER_CYCLE;
   localparam int unsigned PARTS = 2 * LANES;
   localparam int unsigned WORD_BITS = 32;
-  localparam int unsigned POWER_HIGH_BITS = CREST_POWER_BITS - WORD_BITS;
+  localparam int unsigned HALF_BITS = WORD_BITS / 2;
+  localparam int unsigned POWER_TOP_BITS = CREST_POWER_BITS - WORD_BITS;
   localparam int unsigned OVER_BITS = $clog2(LANES + 1);
 
   // Squares as the synthesis bank forms its products, kept as high * 2^SQUARE_FRAC + low
@@ -61,6 +62,29 @@ module tbx_crest
     logic [SQUARE_LOW_BITS-1:0]         low;
   } square_sum_t;
 
+  // The power sum in three pieces, each with the carry it still owes the piece above
+  typedef struct packed {
+    logic [POWER_TOP_BITS-1:0] top;
+    logic                      mid_carry;
+    logic [HALF_BITS-1:0]      mid;
+    logic                      low_carry;
+    logic [HALF_BITS-1:0]      low;
+  } power_sum_t;
+
+  typedef struct packed {
+    logic [POWER_TOP_BITS-1:0] top;
+    logic [HALF_BITS:0]        mid;
+    logic [HALF_BITS-1:0]      low;
+  } power_closed_t;
+
+  typedef struct packed {
+    logic [31:0]                 time_lo;
+    logic [CREST_PEAK_BITS-1:0]  peak;
+    power_closed_t               power;
+    logic [CREST_COUNT_BITS-1:0] dac_sats;
+    logic [CREST_COUNT_BITS-1:0] csum_sats;
+  } closed_t;
+
   typedef struct packed {
     logic [31:0]                 time_lo;
     logic [CREST_PEAK_BITS-1:0]  peak;
@@ -92,15 +116,13 @@ module tbx_crest
   logic                                 stamp_waiting;
   logic       [          WORD_BITS-1:0] stamp_open;
 
-  logic       [          WORD_BITS-1:0] power_low;
-  logic                                 power_carry;
-  logic       [    POWER_HIGH_BITS-1:0] power_high;
-  logic       [          WORD_BITS:0]   power_low_next;
+  power_sum_t                           power;
+  power_sum_t                           power_base;
   magnitude_t                           peak_run;
   logic       [   CREST_COUNT_BITS-1:0] dac_sats_run;
   logic       [   CREST_COUNT_BITS-1:0] csum_sats_run;
 
-  result_t                              closed;
+  closed_t                              closed;
   logic       [       REPORT_DELAY-1:0] done_delay;
   result_t                              held;
   logic                                 report_pulse;
@@ -219,8 +241,18 @@ module tbx_crest
     end
   end
 
-  // Open and close windows in the first cycle of each index
-  assign mark_now = tick.cs_first ? mark[MARK_STAGES-1] : '0;
+  // Pick the markers of the first cycle of each index
+  // They are taken from the last stage a cycle early and registered, so that no add of the
+  // accumulators waits on the time base's phase.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_now <= '0;
+    end else begin
+      mark_now <= tick.cs_first ? '0 : mark[MARK_STAGES-1];
+    end
+  end
+
+  // Open and close windows
   assign begin_window = mark_now.start;
   assign close_window = mark_now.finish || mark_now.abort_win;
   assign window_done = mark_now.finish && window_open;
@@ -259,17 +291,19 @@ module tbx_crest
   end
 
   // Accumulate the window
-  // The carry of the low word enters the high word a cycle later, and the last carry is added
-  // when the window closes.
-  assign power_low_next = (WORD_BITS + 1)'(begin_window ? '0 : power_low)
-      + (WORD_BITS + 1)'(cycle_power[WORD_BITS-1:0]);
+  // Each piece of the power takes the carry of the piece below a cycle late, so that no add is
+  // wider than 18 bits. The carries still owed are added when the window closes.
+  assign power_base = begin_window ? '0 : power;
 
   always_ff @(posedge clk) begin
     if (take) begin
-      power_low   <= power_low_next[WORD_BITS-1:0];
-      power_carry <= power_low_next[WORD_BITS];
-      power_high  <= (begin_window ? '0 : power_high + POWER_HIGH_BITS'(power_carry))
-          + POWER_HIGH_BITS'(cycle_power[CYCLE_POWER_BITS-1:WORD_BITS]);
+      {power.low_carry, power.low} <= (HALF_BITS + 1)'(power_base.low)
+          + (HALF_BITS + 1)'(cycle_power[HALF_BITS-1:0]);
+      {power.mid_carry, power.mid} <= (HALF_BITS + 1)'(power_base.mid)
+          + (HALF_BITS + 1)'(cycle_power[WORD_BITS-1:HALF_BITS])
+          + (HALF_BITS + 1)'(power_base.low_carry);
+      power.top <= power_base.top + POWER_TOP_BITS'(cycle_power[CYCLE_POWER_BITS-1:WORD_BITS])
+          + POWER_TOP_BITS'(power_base.mid_carry);
       peak_run <= (begin_window || peak_delay[PEAK_DELAY] > peak_run) ? peak_delay[PEAK_DELAY] :
           peak_run;
       dac_sats_run <= (begin_window ? '0 : dac_sats_run)
@@ -283,7 +317,9 @@ module tbx_crest
     if (window_done) begin
       closed.time_lo   <= stamp_open;
       closed.peak      <= peak_run;
-      closed.power     <= {power_high + POWER_HIGH_BITS'(power_carry), power_low};
+      closed.power.low <= power.low;
+      closed.power.mid <= (HALF_BITS + 1)'(power.mid) + (HALF_BITS + 1)'(power.low_carry);
+      closed.power.top <= power.top + POWER_TOP_BITS'(power.mid_carry);
       closed.dac_sats  <= dac_sats_run;
       closed.csum_sats <= csum_sats_run;
     end
@@ -302,7 +338,15 @@ module tbx_crest
       done_delay   <= {done_delay[REPORT_DELAY-2:0], window_done};
       report_pulse <= done_delay[REPORT_DELAY-1];
       if (done_delay[REPORT_DELAY-1]) begin
-        held <= closed;
+        held.time_lo <= closed.time_lo;
+        held.peak <= closed.peak;
+        held.power <= {
+          closed.power.top + POWER_TOP_BITS'(closed.power.mid[HALF_BITS]),
+          closed.power.mid[HALF_BITS-1:0],
+          closed.power.low
+        };
+        held.dac_sats <= closed.dac_sats;
+        held.csum_sats <= closed.csum_sats;
       end
     end
   end
