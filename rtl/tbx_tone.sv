@@ -36,14 +36,15 @@ module tbx_tone
   localparam int unsigned CTL_STAGES = MARKER_TAP + 1;
 
   typedef struct packed {
-    logic first;
-    logic run;
-    logic win_start;
-    logic land;
-    logic track_land;
-    logic abort_win;
-    logic start;
-    logic finish;
+    logic    first;
+    logic    run;
+    excite_e excite;
+    logic    win_start;
+    logic    land;
+    logic    track_land;
+    logic    abort_win;
+    logic    start;
+    logic    finish;
   } ctl_stage_t;
 
   ctl_stage_t                   ctl_pipe      [CTL_STAGES];
@@ -62,6 +63,7 @@ module tbx_tone
       ctl_pipe[0] <= '{
           first: tick.cs_first,
           run: gen_ctl.run,
+          excite: tone_cfg.excite,
           win_start: gen_ctl.win_start,
           land: gen_ctl.land,
           track_land: gen_ctl.track_land,
@@ -105,6 +107,7 @@ module tbx_tone
     logic                        land_q;
     logic                        land_late_q;
     logic                        run_q;
+    excite_e                     excite_q;
     logic                        stage_valid;
     logic      [WINDOW_BITS-1:0] n_q;
     stage_wr_t                   stage_data;
@@ -117,6 +120,7 @@ module tbx_tone
         land_q      <= 1'b0;
         land_late_q <= 1'b0;
         run_q       <= 1'b0;
+        excite_q    <= EXCITE_SINE;
         stage_valid <= 1'b0;
       end else begin
         first_q <= ctl_pipe[0].first;
@@ -124,6 +128,7 @@ module tbx_tone
         land_q <= ctl_pipe[0].land;
         land_late_q <= ctl_pipe[LAND_LATE_TAP].land;
         run_q <= ctl_pipe[RUN_TAP].run;
+        excite_q <= ctl_pipe[RUN_TAP].excite;
         stage_valid <= stage_valid_q;
       end
     end
@@ -155,6 +160,7 @@ module tbx_tone
           .land     (land_q),
           .land_late(land_late_q),
           .run      (run_q),
+          .excite   (excite_q),
           .n_active (n_q),
           .stage    (stage_bus),
           .value    (lanes[LANE]),
@@ -210,6 +216,14 @@ module tbx_tone
       gen_ctl
   )))
   else $error("gen_ctl changed inside a channel sample");
+
+  a_excite_held :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    tick.cs_first |=> (tick.cs_first || tone_cfg.excite == $past(
+      tone_cfg.excite
+  )))
+  else $error("excitation mode changed inside a channel sample");
 
   if (TONES < MAX_TONES) begin : g_index_check
     a_stage_index :

@@ -19,6 +19,7 @@ module tbx_tone_lane
     input  logic                        land,
     input  logic                        land_late,
     input  logic                        run,
+    input  excite_e                     excite,
     input  logic      [WINDOW_BITS-1:0] n_active,
     input  req_t                        stage,
     output rsp_t                        value,
@@ -30,8 +31,10 @@ module tbx_tone_lane
   localparam int unsigned SUM_BITS = WINDOW_BITS + 1;
   localparam int unsigned DIFF_BITS = SUM_BITS + 1;
   localparam int unsigned FULL_SCALE_SHIFT = 7;
+  localparam int unsigned CORDIC_LATENCY = 5;
   localparam int unsigned EVEN = 0;
   localparam int unsigned ODD = 1;
+  localparam logic signed [LANE_VALUE_BITS-1:0] SQUARE_VALUE = LANE_VALUE_BITS'(SQUARE_LEVEL);
 
   typedef struct packed {
     logic [PHASE_BITS-1:0]  wq;
@@ -46,6 +49,7 @@ module tbx_tone_lane
   logic                        land_q;
   logic                        land_late_q;
   logic                        run_q;
+  excite_e                     excite_q;
   logic                        stage_hit;
   param_t                      staged      [TONES_PER_LANE];
   param_t                      active      [TONES_PER_LANE];
@@ -56,6 +60,9 @@ module tbx_tone_lane
   logic                        clear_q     [TONES_PER_LANE];
   logic      [ PHASE_BITS-1:0] theta_q;
   rsp_t                        iq;
+  ref_sign_t                   square_q    [CORDIC_LATENCY];
+  rsp_t                        square;
+  rsp_t                        tone_iq;
   logic                        out_tone;
   logic      [   AMP_BITS-1:0] out_amp_q   [TONES_PER_LANE];
   logic                        out_enable_q[TONES_PER_LANE];
@@ -73,12 +80,14 @@ module tbx_tone_lane
       land_q      <= 1'b0;
       land_late_q <= 1'b0;
       run_q       <= 1'b0;
+      excite_q    <= EXCITE_SINE;
     end else begin
       first_q     <= first;
       start_q     <= win_start;
       land_q      <= land;
       land_late_q <= land_late;
       run_q       <= run;
+      excite_q    <= excite;
     end
   end
 
@@ -164,17 +173,39 @@ module tbx_tone_lane
       .iq   (iq)
   );
 
+  // Take the square wave's signs from the same angle
+  always_ff @(posedge clk) begin
+    square_q[0] <= '{
+        sin_neg: theta_q[PHASE_BITS-1],
+        cos_neg: theta_q[PHASE_BITS-1] ^ theta_q[PHASE_BITS-2]
+    };
+    for (int delay = 1; delay < CORDIC_LATENCY; delay++) square_q[delay] <= square_q[delay-1];
+  end
+
+  assign square.re = square_q[CORDIC_LATENCY-1].cos_neg ? -SQUARE_VALUE : SQUARE_VALUE;
+  assign square.im = square_q[CORDIC_LATENCY-1].sin_neg ? -SQUARE_VALUE : SQUARE_VALUE;
+
+  // Choose the tone of the mode in force
+  always_comb begin
+    if (excite_q == EXCITE_SQUARE) begin
+      tone_iq  = square;
+      sign_now = square_q[CORDIC_LATENCY-1];
+    end else begin
+      tone_iq  = iq;
+      sign_now = '{sin_neg: iq.im[LANE_VALUE_BITS-1], cos_neg: iq.re[LANE_VALUE_BITS-1]};
+    end
+  end
+
   // Scale the tone and keep its reference signs
   assign out_tone   = !first_q;
   assign out_amp    = out_amp_q[out_tone];
   assign out_enable = out_enable_q[out_tone];
   assign shift      = AMP_BITS'(FULL_SCALE_SHIFT) - out_amp;
-  assign sign_now   = '{sin_neg: iq.im[LANE_VALUE_BITS-1], cos_neg: iq.re[LANE_VALUE_BITS-1]};
 
   always_ff @(posedge clk) begin
     if (run_q && out_enable) begin
-      value.re <= iq.re <<< shift;
-      value.im <= iq.im <<< shift;
+      value.re <= tone_iq.re <<< shift;
+      value.im <= tone_iq.im <<< shift;
     end else begin
       value <= '0;
     end
@@ -218,6 +249,14 @@ module tbx_tone_lane
   a_iq_known :
   assert property (@(posedge clk) disable iff (!rst_n) run_q |-> !$isunknown(iq))
   else $error("lane %0d CORDIC output unknown while running", LANE);
+
+  // The CORDIC's signs equal the square wave's at every angle, so this checks that both leave at
+  // the same stage. An unknown angle still gives a known CORDIC output, so both must be known.
+  a_square_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({iq, square_q[CORDIC_LATENCY-1]}) |->
+      square_q[CORDIC_LATENCY-1] == {iq.im[LANE_VALUE_BITS-1], iq.re[LANE_VALUE_BITS-1]})
+  else $error("lane %0d square signs out of step with the CORDIC", LANE);
 
   a_value_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(value))
