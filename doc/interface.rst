@@ -910,7 +910,7 @@ The excitation mode, the phase plan, the crest meter and the search have their o
 
 The meter's result registers all change together, in the first cycle of channel sample s + N + 24 of the reported window. To read one window's results as a set, read ``CREST_WINDOWS`` before and after them and repeat when it has changed. ``CREST_WINDOWS`` and ``CREST_OVERS`` follow the rules of the counters in the register map. A write of ``CREST_STATUS`` clears the bits written as one, and a report in the cycle of the write sets OVER again. The sticky peak and the two counters show a report from the same cycle as the result registers.
 
-``SEARCH_STATUS`` bit 0 is set from the cycle after an accepted GO and clears as the datapath chapter states under Search, in the same cycle as bit 1 or bit 2 sets. GO clears bits 1 and 2, the count of measured candidates and the three best registers. The count of measured candidates and the best registers take each ranked report from the cycle after the report.
+``SEARCH_STATUS`` bit 0 is set from the cycle after an accepted GO and clears as the datapath chapter states under Search, in the same cycle as bit 1 or bit 2 sets. GO clears bits 1 and 2, the count of measured candidates, the best candidate field and the three best registers. The count of measured candidates and the best registers take each ranked report from the cycle after the report.
 
 Crest requests that are rejected
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

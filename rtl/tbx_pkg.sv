@@ -115,8 +115,8 @@ package tbx_pkg;
 
   // Square-wave excitation and crest-factor control
   // SQUARE_LEVEL is the level L of a square tone before the amplitude shift. The crest meter's
-  // results of a window leave the meter CREST_REPORT_LEAD channel samples after the window's last
-  // generator index, in the second cycle of that channel sample.
+  // results of a window leave the meter CREST_REPORT_LEAD channel samples after the index of the
+  // window's finish (s + N), in the second cycle of that channel sample.
   localparam int unsigned SQUARE_LEVEL = 24;
   localparam int unsigned SEED_BITS = 32;
   localparam int unsigned CREST_PEAK_BITS = 20;
