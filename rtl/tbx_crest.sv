@@ -78,7 +78,7 @@ module tbx_crest
   } power_closed_t;
 
   typedef struct packed {
-    logic [31:0]                 time_lo;
+    logic [WORD_BITS-1:0]        time_lo;
     logic [CREST_PEAK_BITS-1:0]  peak;
     power_closed_t               power;
     logic [CREST_COUNT_BITS-1:0] dac_sats;
@@ -86,47 +86,47 @@ module tbx_crest
   } closed_t;
 
   typedef struct packed {
-    logic [31:0]                 time_lo;
+    logic [WORD_BITS-1:0]        time_lo;
     logic [CREST_PEAK_BITS-1:0]  peak;
     logic [CREST_POWER_BITS-1:0] power;
     logic [CREST_COUNT_BITS-1:0] dac_sats;
     logic [CREST_COUNT_BITS-1:0] csum_sats;
   } result_t;
 
-  crest_tap_t                           tap_q;
-  sample_t                              part_value    [PARTS];
-  magnitude_t                           part_magnitude[PARTS];
-  logic       [      OVER_BITS-1:0]     over_count;
-  logic       [      OVER_BITS-1:0]     over_delay    [OVER_DELAY];
-  magnitude_t                           peak_four     [4];
-  magnitude_t                           peak_two      [2];
-  magnitude_t                           peak_delay    [PEAK_DELAY+1];
-  square_sum_t                          square_tree;
-  square_sum_t                          square_sum;
-  logic       [CYCLE_POWER_BITS-1:0]    cycle_power;
+  crest_tap_t                         tap_q;
+  sample_t                            part_value    [       PARTS];
+  magnitude_t                         part_magnitude[       PARTS];
+  logic        [       OVER_BITS-1:0] over_count;
+  logic        [       OVER_BITS-1:0] over_delay    [  OVER_DELAY];
+  magnitude_t                         peak_four     [     PARTS/2];
+  magnitude_t                         peak_two      [     PARTS/4];
+  magnitude_t                         peak_delay    [PEAK_DELAY+1];
+  square_sum_t                        square_tree;
+  square_sum_t                        square_sum;
+  logic        [CYCLE_POWER_BITS-1:0] cycle_power;
 
-  mark_t                                mark          [MARK_STAGES];
-  mark_t                                mark_now;
-  logic                                 begin_window;
-  logic                                 close_window;
-  logic                                 window_done;
-  logic                                 window_open;
-  logic                                 take;
-  logic       [          WORD_BITS-1:0] stamp_next;
-  logic                                 stamp_waiting;
-  logic       [          WORD_BITS-1:0] stamp_open;
+  mark_t                              mark          [ MARK_STAGES];
+  mark_t                              mark_now;
+  logic                               begin_window;
+  logic                               close_window;
+  logic                               window_done;
+  logic                               window_open;
+  logic                               take;
+  logic        [       WORD_BITS-1:0] stamp_next;
+  logic                               stamp_waiting;
+  logic        [       WORD_BITS-1:0] stamp_open;
 
-  power_sum_t                           power;
-  power_sum_t                           power_base;
-  magnitude_t                           peak_run;
-  logic       [   CREST_COUNT_BITS-1:0] dac_sats_run;
-  logic       [   CREST_COUNT_BITS-1:0] csum_sats_run;
+  power_sum_t                         power;
+  power_sum_t                         power_base;
+  magnitude_t                         peak_run;
+  logic        [CREST_COUNT_BITS-1:0] dac_sats_run;
+  logic        [CREST_COUNT_BITS-1:0] csum_sats_run;
 
-  closed_t                              closed;
-  logic       [       REPORT_DELAY-1:0] done_delay;
-  result_t                              held;
-  logic                                 report_pulse;
-  logic                                 unused;
+  closed_t                            closed;
+  logic        [    REPORT_DELAY-1:0] done_delay;
+  result_t                            held;
+  logic                               report_pulse;
+  logic                               unused;
 
   function automatic logic [OVER_BITS-1:0] count_over(input crest_tap_t samples);
     logic [OVER_BITS-1:0] count;
@@ -172,11 +172,11 @@ module tbx_crest
 
   // Find the largest magnitude of the cycle
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < PARTS / 2; i++) begin
       peak_four[i] <= (part_magnitude[2*i] > part_magnitude[2*i+1]) ? part_magnitude[2*i] :
           part_magnitude[2*i+1];
     end
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < PARTS / 4; i++) begin
       peak_two[i] <= (peak_four[2*i] > peak_four[2*i+1]) ? peak_four[2*i] : peak_four[2*i+1];
     end
     peak_delay[0] <= (peak_two[0] > peak_two[1]) ? peak_two[0] : peak_two[1];
@@ -325,7 +325,7 @@ module tbx_crest
     end
   end
 
-  // Report it CREST_REPORT_LEAD channel samples after its last index
+  // Report it CREST_REPORT_LEAD channel samples after its finish
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_delay   <= '0;

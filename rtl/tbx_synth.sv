@@ -23,9 +23,9 @@ module tbx_synth
     parameter type  req_t = csum_out_t,
     parameter type  rsp_t = synth_out_t
 ) (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  tick_t tick,
+    input  logic       clk,
+    input  logic       rst_n,
+    input  tick_t      tick,
     input  req_t       in,
     output rsp_t       out,
     output crest_tap_t tap
@@ -222,9 +222,9 @@ module tbx_synth
 
   // Multiply by the prototype: phases 0 to 3 in the second cycle, 4 to 7 in the first
   for (genvar q = 0; q < LANES; q++) begin : g_lane
-    logic signed [SAMPLE_BITS-1:0] coeff [TAPS];
-    logic signed [SAMPLE_BITS-1:0] tap_re[TAPS];
-    logic signed [SAMPLE_BITS-1:0] tap_im[TAPS];
+    logic signed [SAMPLE_BITS-1:0] coeff  [TAPS];
+    logic signed [SAMPLE_BITS-1:0] tap_re [TAPS];
+    logic signed [SAMPLE_BITS-1:0] tap_im [TAPS];
     part_t                         sum_re;
     part_t                         sum_im;
 
@@ -396,7 +396,8 @@ module tbx_synth
 
   a_settled_after_load :
   assert property (@(posedge clk) disable iff (checks_off) tick.settled == !quiet)
-  else $error("tbx_synth: the time base settles at other times than 64 channel samples from a load");
+  else
+    $error("tbx_synth: the time base settles at other times than 64 channel samples from a load");
 
   a_dac_zero_quiet :
   assert property (@(posedge clk) disable iff (checks_off) quiet |-> out.dac == '0)
@@ -430,13 +431,16 @@ module tbx_synth
     $error("tbx_synth: the rounded samples are wider than the crest tap");
   end
 
-  for (genvar q = 0; q < LANES; q++) begin : g_tap_check_lane
-    a_tap_to_dac :
-    assert property (@(posedge clk) disable iff (checks_off || quiet)
-        out.dac[q].re == clamp(wide_sample_t'($past(tap.y[q].re)))
-        && out.dac[q].im == clamp(wide_sample_t'($past(tap.y[q].im))))
-    else $error("tbx_synth: the DAC word is not the saturated tap of the cycle before");
+  conv_word_t tap_saturated;
+
+  for (genvar q = 0; q < LANES; q++) begin : g_tap_saturated
+    assign tap_saturated[q].re = clamp(wide_sample_t'(tap.y[q].re));
+    assign tap_saturated[q].im = clamp(wide_sample_t'(tap.y[q].im));
   end
+
+  a_tap_to_dac :
+  assert property (@(posedge clk) disable iff (checks_off || quiet) out.dac == $past(tap_saturated))
+  else $error("tbx_synth: the DAC word is not the saturated tap of the cycle before");
 
   a_loopback_delay :
   assert property (@(posedge clk) disable iff (checks_off) !$past(
