@@ -136,6 +136,7 @@ class Window:
     discarded_at: int = -1
     capture: int = 0
     excite: int = SINE
+    plan: Plan = PLAN_RESET
 
     def tag(self):
         return track.Tag(self.track, self.count, self.land, self.clear)
@@ -312,6 +313,7 @@ class Control:
             window.clear = landed is not None
             window.capture = self.capture_setting
             window.excite = self.excite
+            window.plan = self.plan_active
             self.windows.append(window)
             self.current = window
 
