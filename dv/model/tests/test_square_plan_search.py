@@ -6,7 +6,7 @@ from tbx_model.case import prepare_case
 from tbx_model.control import ERROR_BITS, Control
 from tbx_model.crest import measure_window, rank_key
 from tbx_model.excite import PLAN_RESET, SQUARE, Plan, dither, square_lut, xorshift32
-from tbx_model.meter import Report, rank
+from tbx_model.meter import CrestRegisters, Report, rank
 
 LENGTH = 1024
 FIRST = 654
@@ -272,3 +272,45 @@ def test_ranking_ties_keep_earlier_candidate():
     outcome = rank([Run()], found)[0]
     assert [rank_key(result) for result in results] == [(0, 300), (0, 200), (0, 200), (1, 100)]
     assert outcome["best"] == 1 and outcome["last"] == 400
+
+
+def test_meter_registers_in_the_cycle_of_a_report():
+    print("meter: clears, the sticky peak, the limit and OVER against reports in the same cycle")
+
+    def result(peak):
+        return measure_window(np.array([peak] * 8), np.zeros(8, dtype=np.int64), np.zeros(1, dtype=bool), 0, 1)
+
+    found = [Report(None, 100, 8, result(40000)), Report(None, 200, 16, result(300)),
+             Report(None, 300, 24, result(50000))]
+    writes = [(100, "CREST_WINDOWS", 0), (100, "CREST_MAX_PEAK", 0), (200, "CREST_MAX_PEAK", 0),
+              (250, "CREST_STATUS", 1), (300, "CREST_LIMIT", 60000), (300, "CREST_OVERS", 0)]
+    registers = CrestRegisters(found, writes, [])
+    assert registers.read("CREST_PEAK", 99) == 0 and registers.read("CREST_PEAK", 100) == 40000
+    assert registers.read("CREST_TIME", 299) == 16 and registers.read("CREST_TIME", 300) == 24
+    assert registers.read("CREST_WINDOWS", 101) == 1 and registers.read("CREST_WINDOWS", 301) == 3
+    assert registers.read("CREST_MAX_PEAK", 101) == 40000 and registers.read("CREST_MAX_PEAK", 201) == 300
+    assert registers.read("CREST_STATUS", 201) == 1 and registers.read("CREST_STATUS", 251) == 0
+    assert registers.read("CREST_STATUS", 301) == 1
+    assert registers.read("CREST_OVERS", 301) == 1
+    assert registers.read("CREST_POWER_LO", 301) == (8 * 32767 ** 2) & 0xFFFFFFFF
+    assert registers.read("CREST_POWER_HI", 301) == (8 * 32767 ** 2) >> 32
+    assert registers.read("CREST_DAC_SATS", 301) == 8 and registers.read("CREST_CSUM_SATS", 301) == 0
+
+
+def test_block_search_commits_the_lowest_peak():
+    print("search: the block model ranks four square candidates, commits the lowest peak and shows it in the status")
+    end = 1300 + 2 * LENGTH * 14
+    reads = [{"cycle": end - 40 + 2 * n, "read": name}
+             for n, name in enumerate(("SEARCH_STATUS", "SEARCH_BEST_SEED", "SEARCH_BEST_PEAK", "SEARCH_BEST_SATS",
+                                       "PLAN_ACTIVE_SEED"))]
+    ops = search_ops(extra=[{"cycle": 14, "write": "EXCITATION", "data": 1}] + reads)
+    case = prepare_case({"tones": 64, "cycles": end, "ops": ops,
+                         "tone_set": {"kind": "random", "bank": 1, "amp": 2, "square_pairs": True, "n": LENGTH}})
+    model = BlockModel(64, end, case["accesses"], case["converter"], progress=None).run()
+    outcome = model.search_outcomes[0]
+    peaks = [report.result.peak for _, report in outcome["ranked"]]
+    best = peaks.index(min(peaks))
+    values = [by_cycle(model.control, op["cycle"]).read_data for op in reads]
+    assert len(peaks) == 4 and outcome["best"] == best
+    assert values == [2 | (4 << 8) | (best << 16), 77 + best, min(peaks), 0, 77 + best]
+    assert model.control.plan_active == Plan(True, 77 + best)
