@@ -64,8 +64,6 @@ TRACK_PAGE = range(0x200, 0x280)
 CAPTURE_PAGE = range(0x280, 0x300)
 CAPTURE_REGION = range(capture.REGION_ADDRESS, capture.REGION_END)
 CREST_PAGE = range(0x300, 0x380)
-# Meter registers whose reads wait for the datapath, and the writes that act on them
-CREST_WRITTEN = ("CREST_WINDOWS", "CREST_MAX_PEAK", "CREST_LIMIT", "CREST_OVERS", "CREST_STATUS")
 CREST_LIMIT_RESET = 32767
 CREST_PEAK_MASK = 0xFFFFF
 REGION_BASE = 0xC000
