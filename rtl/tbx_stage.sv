@@ -27,6 +27,9 @@ module tbx_stage
   localparam int unsigned ENTRY_ENABLE = ENTRY_AMP_LSB + AMP_BITS;
   localparam logic [STEP_BITS-1:0] LAST_READ = STEP_BITS'(TONES - 1);
   localparam logic [STEP_BITS-1:0] LAST_STEP = STEP_BITS'(PASS_CYCLES - 1);
+  localparam int unsigned XORSHIFT_A = 13;
+  localparam int unsigned XORSHIFT_B = 17;
+  localparam int unsigned XORSHIFT_C = 5;
 
   // One tone in the divider
   typedef struct packed {
@@ -41,6 +44,10 @@ module tbx_stage
 
   logic                  busy;
   logic                  tracking;
+  logic                  dither_on;
+  logic  [SEED_BITS-1:0] dither_state;
+  logic  [SEED_BITS-1:0] dither_next;
+  logic  [PHASE_BITS-1:0] dither;
   logic  [STEP_BITS-1:0] step;
   logic                  reading;
   logic                  advance;
@@ -99,6 +106,36 @@ module tbx_stage
       tracking <= req.track;
     end
   end
+
+  // Hold the plan of the pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dither_on <= 1'b0;
+    end else if (req.start) begin
+      dither_on <= req.plan.enable;
+    end
+  end
+
+  // Step the dither generator once per tone
+  // The generator steps as each tone reaches the last stage, which meets the tones in read order,
+  // so the state never has to travel with a tone through the divider.
+  always_comb begin
+    dither_next = dither_state ^ (dither_state << XORSHIFT_A);
+    dither_next = dither_next ^ (dither_next >> XORSHIFT_B);
+    dither_next = dither_next ^ (dither_next << XORSHIFT_C);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dither_state <= '0;
+    end else if (req.start) begin
+      dither_state <= req.plan.seed;
+    end else if (valid[STAGES]) begin
+      dither_state <= dither_next;
+    end
+  end
+
+  assign dither = dither_on ? dither_next[SEED_BITS-1-:PHASE_BITS] : '0;
 
   // Track the tone whose entry arrives from the RAM
   // A cancelled pass drops the tones still in flight, so none of them reaches the lanes.
@@ -207,9 +244,10 @@ module tbx_stage
     end
   end
 
-  // Drive the lane write
+  // Dither the offset and drive the lane write
   always_ff @(posedge clk) begin
-    out <= item[STAGES];
+    out        <= item[STAGES];
+    out.offset <= item[STAGES].offset + dither;
   end
 
   assign rsp.read            = reading;
@@ -270,6 +308,11 @@ module tbx_stage
       req.offset
   ))
   else $error("tbx_stage: sweep offset changed while a tone passed");
+
+  a_seed_nonzero :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (req.start && req.plan.enable) |-> req.plan.seed != '0)
+  else $error("tbx_stage: plan enabled with seed zero");
 
   a_n_legal :
   assert property (@(posedge clk) disable iff (checks_off) busy |-> req.n >= WINDOW_BITS'(N_MIN))

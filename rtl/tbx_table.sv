@@ -36,6 +36,7 @@ module tbx_table
     logic                   track;
     logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
     logic [ENTRY_BITS-1:0]  rdata;
+    plan_t                  plan;
   } stage_req_t;
 
   typedef struct packed {
@@ -152,6 +153,7 @@ module tbx_table
   assign stage_req.track  = req.stage_track;
   assign stage_req.pass_offset = req.pass_offset;
   assign stage_req.rdata  = ram_rdata[req.stage_bank];
+  assign stage_req.plan   = req.plan;
 
   tbx_stage #(
       .CFG  (CFG),
