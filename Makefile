@@ -19,7 +19,7 @@ TB_F := dv/tb/files.f
 
 UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
-PRODUCT_CASES := $(filter noise_floor %_1024,$(CASES))
+PRODUCT_CASES := $(filter noise_floor noise_floor_square %_1024,$(CASES))
 TOP_CASES := $(filter-out $(PRODUCT_CASES),$(CASES))
 
 # Assertions sample the synchronized reset in disable iff, which Verilator reports as a
@@ -27,11 +27,11 @@ TOP_CASES := $(filter-out $(PRODUCT_CASES),$(CASES))
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --quiet-stats
 SLANG := slang --quiet
 
-.PHONY: help lint test test-random elab model-test noise-floor glitch-target pulse-target mutants clean pps-two-chips \
+.PHONY: help lint test test-random elab model-test noise-floor noise-floor-square glitch-target pulse-target mutants clean pps-two-chips \
 	monitor-switch kinds-fault
 
 help:
-	@echo "targets: lint test elab coverage formal mutants model-test noise-floor glitch-target pulse-target kinds-fault unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
+	@echo "targets: lint test elab coverage formal mutants model-test noise-floor noise-floor-square glitch-target pulse-target kinds-fault unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
 	@echo "release: synth pnr equivalence gate-sim"
 
 # Lint both shipped builds
@@ -65,7 +65,8 @@ elab-small:
 # Self-checking tests
 test:
 	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt --logs $(BUILD)/logs model-test $(addprefix unit-,$(UNITS)) \
-	  $(addprefix case-,$(TOP_CASES)) pps-two-chips $(addprefix product-case-,$(filter-out noise_floor,$(PRODUCT_CASES))) noise-floor \
+	  $(addprefix case-,$(TOP_CASES)) pps-two-chips $(addprefix product-case-,$(filter-out noise_floor noise_floor_square,$(PRODUCT_CASES))) \
+	  noise-floor noise-floor-square \
 	  glitch-target pulse-target monitor-switch kinds-fault $(RANDOM_RUNS)
 
 model-test:
@@ -169,6 +170,11 @@ product-case-%:
 # Noise floor at 1,024 tones, scored against the float64 chain
 noise-floor: product-case-noise_floor
 	$(PYTHON) dv/model/noise_floor.py --case dv/tests/cases/noise_floor.json --frames $(BUILD)/cases/noise_floor/received.txt
+
+# Noise floor in square mode, on a tone set free of square-mode collisions
+noise-floor-square: product-case-noise_floor_square
+	$(PYTHON) dv/model/noise_floor.py --case dv/tests/cases/noise_floor_square.json --excitation square \
+	  --frames $(BUILD)/cases/noise_floor_square/received.txt
 
 # Glitch monitor target through the monitor unit, scored from the simulator's flags
 glitch-target:

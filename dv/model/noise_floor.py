@@ -14,10 +14,12 @@ from tbx_model import BlockModel  # noqa: E402
 from tbx_model.case import load_case  # noqa: E402
 from tbx_model.floatmodel import FloatChain  # noqa: E402
 from tbx_model.noise import ready_pattern  # noqa: E402
+from tbx_model.pairs import square_collisions  # noqa: E402
 
 DEFAULT_CASE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "noise_floor.json")
 LIMIT_DB = 1.5
 SEGMENT = 16
+MODES = {"sine": 0, "square": 1}
 
 
 def read_frames(path, tones):
@@ -52,7 +54,23 @@ def welch_noise(series, segment=SEGMENT):
     return density[:, 2:-1].mean(axis=1)
 
 
-def score(case_path=DEFAULT_CASE, frames_path=None, windows=64, progress=print):
+def check_excitation(usable, params, excitation, say):
+    """Refuse windows of another mode, and a square-mode set that fails the pair rule."""
+    modes = sorted({entry["window"].excite for entry in usable})
+    if modes != [MODES[excitation]]:
+        raise SystemExit(f"scored windows have excitation {modes}, {excitation} ({MODES[excitation]}) expected")
+    say(f"excitation {excitation} in every scored window")
+    if excitation == "square":
+        collisions = square_collisions(params.word, params.modulus, params.enable.astype(bool))
+        for collision in collisions[:8]:
+            say(f"  collision: tone {collision.source} into tone {collision.victim} through "
+                f"({collision.excitation}, {collision.reference}) at word {collision.word}")
+        if collisions:
+            raise SystemExit(f"the tone set has {len(collisions)} square-mode collisions")
+        say(f"square-mode pair rule holds for {int(params.enable.sum())} tones at N = {params.modulus}")
+
+
+def score(case_path=DEFAULT_CASE, frames_path=None, windows=64, excitation="sine", progress=print):
     say = progress
     began = time.time()
     case = load_case(case_path)
@@ -67,6 +85,10 @@ def score(case_path=DEFAULT_CASE, frames_path=None, windows=64, progress=print):
     usable = [entry for entry in model.completed if entry["flags"] == 0][:windows]
     if len(usable) < windows:
         raise SystemExit(f"only {len(usable)} clean windows, {windows} needed")
+    params = model.control.params[usable[0]["window"].params]
+    if any(entry["window"].params != usable[0]["window"].params for entry in usable):
+        raise SystemExit("the scored windows do not share one tone set")
+    check_excitation(usable, params, excitation, say)
     reference = np.array([chain.demodulate(entry["window"]) for entry in usable]).T
     if frames_path:
         frames = read_frames(frames_path, model.tones)
@@ -80,7 +102,7 @@ def score(case_path=DEFAULT_CASE, frames_path=None, windows=64, progress=print):
         source = "bit-accurate model"
 
     # Estimate per-tone noise
-    enabled = model.control.params[usable[0]["window"].params].enable.astype(bool)
+    enabled = params.enable.astype(bool)
     noise_measured = welch_noise(measured)
     noise_reference = welch_noise(reference)
     excess = 10 * np.log10(noise_measured / noise_reference)
@@ -90,6 +112,12 @@ def score(case_path=DEFAULT_CASE, frames_path=None, windows=64, progress=print):
         f"worst {np.max(excess[enabled]):.2f} dB (tone {int(np.argmax(np.where(enabled, excess, -np.inf)))})")
     for tone in misses:
         say(f"  miss: tone {tone} excess {excess[tone]:.2f} dB")
+
+    # Compare the tones' mean values, which the noise estimate leaves out
+    mean_reference = reference.mean(axis=1)
+    difference = np.abs(measured.mean(axis=1) - mean_reference) / np.maximum(np.abs(mean_reference), 1e-9)
+    say(f"  mean value against float64: median difference {100 * np.median(difference[enabled]):.2f}%, "
+        f"worst {100 * np.max(difference[enabled]):.2f}%")
     say(f"{len(misses)} tones beyond {LIMIT_DB} dB")
     return excess, misses
 
@@ -99,8 +127,10 @@ def main():
     parser.add_argument("--case", default=DEFAULT_CASE, help="case file (JSON)")
     parser.add_argument("--frames", help="frames in expected.txt format, in place of the bit-accurate model")
     parser.add_argument("--windows", type=int, default=64)
+    parser.add_argument("--excitation", choices=sorted(MODES), default="sine",
+                        help="excitation mode that every scored window must have")
     arguments = parser.parse_args()
-    _, misses = score(arguments.case, arguments.frames, arguments.windows)
+    _, misses = score(arguments.case, arguments.frames, arguments.windows, arguments.excitation)
     sys.exit(1 if len(misses) else 0)
 
 

@@ -4,15 +4,30 @@ import numpy as np
 from . import datapath
 from .fixed import cordic_lut
 
+SQUARE = 1
+SQUARE_LEVEL = 24
+
 
 def cordic_magnitude():
     lut_i, lut_q = cordic_lut()
     return float(np.mean(np.hypot(lut_i, lut_q)))
 
 
-def ideal_phase(params, k):
+def ideal_turns(params, k):
     cycles = (k[:, None].astype(np.float64) * params.word[None, :]) / params.modulus
-    return 2 * np.pi * (cycles + params.offset[None, :] / 65536.0)
+    return cycles + params.offset[None, :] / 65536.0
+
+
+def ideal_phase(params, k):
+    return 2 * np.pi * ideal_turns(params, k)
+
+
+def square_signs(params, k):
+    """Signs of I and Q of an ideal square tone, split at the quarter turns as theta[15:14] splits them."""
+    turns = np.mod(ideal_turns(params, k), 1.0)
+    sign_c = np.where((turns >= 0.25) & (turns < 0.75), -1.0, 1.0)
+    sign_s = np.where(turns >= 0.5, -1.0, 1.0)
+    return sign_c, sign_s
 
 
 def transform(z):
@@ -40,11 +55,15 @@ class FloatChain:
         for window in control.windows:
             params = control.params[window.params]
             first, last = datapath.window_range(window, indices)
-            amplitude = self.magnitude * 2.0 ** (7 - params.shift) * params.enable
+            scale = 2.0 ** (7 - params.shift) * params.enable
             for begin in range(first, last, datapath.CHUNK):
                 end = min(begin + datapath.CHUNK, last)
                 k = np.arange(begin - window.start, end - window.start)
-                lanes = amplitude[None, :] * np.exp(1j * ideal_phase(params, k))
+                if window.excite == SQUARE:
+                    sign_c, sign_s = square_signs(params, k)
+                    lanes = SQUARE_LEVEL * scale[None, :] * (sign_c + 1j * sign_s)
+                else:
+                    lanes = self.magnitude * scale[None, :] * np.exp(1j * ideal_phase(params, k))
                 sums[begin:end] = lanes.reshape(end - begin, datapath.CHANNELS, -1).sum(axis=2)
         x = sums / 2.0 ** control.headroom_by_index()[:, None]
 
@@ -90,9 +109,14 @@ class FloatChain:
         total = np.zeros(tones, dtype=np.complex128)
         for begin in range(0, window.length, datapath.CHUNK):
             end = min(begin + datapath.CHUNK, window.length)
-            phase = ideal_phase(params, np.arange(begin, end))
+            k = np.arange(begin, end)
+            phase = ideal_phase(params, k)
             s_c = np.where(np.cos(phase) < 0, -1.0, 1.0)
             s_s = np.where(np.sin(phase) < 0, -1.0, 1.0)
+
+            # Take the square tone's own signs in a square window
+            if window.excite == SQUARE:
+                s_c, s_s = square_signs(params, k)
             y = self.analysis[base + begin:base + end][:, channel]
             total += (s_c * y.real + s_s * y.imag).sum(axis=0) + 1j * (s_c * y.imag - s_s * y.real).sum(axis=0)
         return total
