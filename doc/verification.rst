@@ -611,6 +611,60 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``capture_events_1024``
      - EVENTS mode at 1,024 tones through six plants, with two events in one window in tone order
      -
+   * - ``square_loopback``
+     - SQUARE mode written while idle, which applies at once and reads back in ``EXCITATION`` and ``EXCITATION_STATUS``, and eight frames at N = 1,024 in digital loopback from a tone set free of square-mode pair collisions
+     -
+   * - ``square_adc_noise``
+     - SQUARE mode in ADC mode through an 80-sample converter delay with unequal I and Q gain and 4 LSB of noise, D = 53
+     -
+   * - ``square_switch_ready``
+     - SINE to SQUARE to SINE and back to SQUARE under 50% random ``tready``. Each write is held, shows in ``EXCITATION_STATUS`` bit 1 and ``STATUS`` bit 9, and lands at a start with a new epoch. A write that completes in channel sample s - 4 lands at s, and one in s - 3 waits a window
+     -
+   * - ``square_switch_capture``
+     - the same switches with capture on in BOTH mode, in ADC mode with noise and a resonator on tone 4 under 60% random ``tready``. The pulse in a SINE window gives an event, and the one in a SQUARE window, where the SINE calibration no longer fits, gives none
+     -
+   * - ``square_pair_33``
+     - a (3, 3) pair in SQUARE mode at N = 65,520, tone 1 sitting N/3 above tone 0, whose fixed pickup the frame carries as the model predicts
+     -
+   * - ``square_track_writes``
+     - ``EXCITATION`` refused with ``TRACK_MODE`` RUN and HOLD and while the return to OFF is pending, and accepted with the loop off, and ``TRACK_MODE`` RUN and HOLD refused while an excitation write is held
+     -
+   * - ``plan_commits``
+     - reset values of the plan registers, commits with PLAN alone, SWAP alone (which keeps the plan), NEW_N with PLAN and all three bits with the plan off, ``PLAN_NEXT_SEED`` written while a change is pending, a second commit refused and ``COMMIT`` with no bit
+     -
+   * - ``plan_track_cancel``
+     - a commit with PLAN alone while a tracking change is in flight. It cancels the change, and the plan's landing clears the loop, which then moves the tones again
+     -
+   * - ``plan_sweep_track_dither``
+     - a plan in force from the first landing through a sweep of two steps with the return and through two tracking passes, each of which stages every tone with its dither
+     -
+   * - ``crest_registers``
+     - meter reads that complete in the cycle before and in the cycle of a report, the peak limit, ``CREST_OVERS`` and the sticky OVER bit, clears of OVER, of the counter and of the sticky maximum in the cycle of a report and in other cycles, and ``CREST_WINDOWS`` cleared
+     -
+   * - ``crest_longest_1024``
+     - the meter at N = 65,534 with 1,024 tones at amplitude shift 0 and headroom 0, a full-scale composite whose channel sums and DAC samples saturate, with a power above 2^48 read in the cycle of its report
+     -
+   * - ``search_go_running``
+     - GO, ``COMMIT``, ``SWEEP_CONTROL.GO``, ``TRACK_MODE`` and ``EXCITATION`` refused while a search of two candidates runs, GO also after the last candidate's landing and between the last report and the best's landing, and a ``HEADROOM`` landing at a candidate's landing start with one new epoch
+     -
+   * - ``search_stop_points``
+     - STOP while the second candidate's pass runs, in the second candidate's measured window, and between the last report and the best's landing, with the candidates that still land and the reports that are not ranked
+     -
+   * - ``search_base_seeds``
+     - GO refused with b = 0, with b = 0xFFFFFFFF and M = 2, with both bits, while idle and while a change is pending, bad counts and a zero seed refused, and searches from b = 0xFFFFFFFF (M = 1) and b = 0xFFFFFFFE (M = 2) run to the end
+     -
+   * - ``search_restart_stop``
+     - a restart in mid-search that aborts the meter's window and lands the staged candidate at its start, and an engine stop in mid-search whose running window is still reported and whose staged candidate lands at the next start from idle
+     -
+   * - ``search_pps_load``
+     - a PPS counter load in mid-search between a window's finish and its report. Neither that window nor the one running is reported, and the staged candidate lands at the PPS start, whose window reports timestamp T0 + 512
+     -
+   * - ``search_reset_mid``
+     - a reset in mid-search in SQUARE mode with a plan in force, with the crest page read and ``EXCITATION`` written from the first cycle after power-up and after the reset
+     -
+   * - ``search_saturate_1024``
+     - a search of eight candidates at 1,024 tones at a headroom at which some candidates saturate a channel sum. A saturating candidate with a lower peak loses to one that does not saturate, and the best lands after the last report
+     -
 
 Every ``GLITCHES`` read in these cases is checked against the model, which counts one event for every flagged record of every frame that reaches the monitor. A dropped frame never reaches it. The model leaves a read unchecked when it falls within 100 cycles of the span in which a frame with glitches may pass the monitor. Monitor settings must be written where the model knows which frame they start at, and the generator stops when a write falls inside the span in which a frame's first record may enter the monitor, unless the write is marked as observed (below).
 
@@ -726,10 +780,19 @@ Tone
 
 After the CORDIC sweep the testbench stages two tone sets, lands N = 1,024 and then N = 1,040, restarts 333 channel samples into a window and stops. It then writes the shortest and the longest reference delay (28 and 255) while idle, starts and stops windows after each, and ends with a whole window at N = 65,520 in which four tones are enabled. Finish, start and abort markers and both clip inputs are random, so the sideband carries all four bits. The angles are read from inside the lanes. A tone's reference signs are compared only once its first window has started. The sideband is not compared for generator indices from 7 before to 1 after the reset or a delay write, and the whole reference word is not compared in the 2 channel samples after a delay write, because where the cut falls depends on the write latency of the delay line. The counter is never loaded, and there is no reset in mid-traffic.
 
+The run then sets SQUARE mode while idle and lands a new tone set at N = 1,024 in it. It switches back to SINE at a start, to SQUARE at the next start, to SINE and SQUARE again inside a window (one channel sample in SINE), to SQUARE at a landing of N = 1,040, to SINE and SQUARE at a restart, and to SINE and SQUARE on consecutive channel samples while idle. Every lane value and reference sign of both modes is compared, the signs of disabled tones included.
+
 Synthesis
 ~~~~~~~~~
 
 The lane values run through stretches of random tones with random amplitude, enable and headroom, the full 13-bit lane range with both rails, a single tone in channel 5, all tones in phase at each headroom from 0 to 7, the upper half of the tones alone, strong channels in phase that overload the bank, and zeros to flush it. That gives 38 csum and 97 synth clip events, and each clipped index must raise one event. After a second reset the testbench replays a 743-cycle run cycle by cycle with counter loads at cycles 239 and 461. The first load moves the channel-sample phase and the second keeps it and moves the parity. Each load meets clipped indices on both sides of its last counting cycle while the lanes still carry clipping samples of the old phase, and the DAC port must drive zero and count no clip until the time base settles again. The testbench also computes the response of the RTL coefficient package and fails above 0.1 dB of flatness over ±84 MHz or below 60 dB of rejection beyond ±141 MHz (0.0433 dB and 79.93 dB are measured). The generator also writes a 64-tone set, which the run does not use.
+
+Crest meter
+~~~~~~~~~~~
+
+The crest meter testbench drives ``tbx_crest`` on its own ports: the time base, the generator control with its start, finish and abort markers, the csum clip and the tap. The tap carries yr[C + i - 132] in lane i of the cycle with counter C, one cycle ahead of the DAC word, and the csum clip of index g is held through both cycles of channel sample g + 10. Every report is compared with the generator's, in its cycle (the second cycle of channel sample s + N + 23) and in all five fields, which must then hold until the next report. The generator takes each window's arithmetic from ``tbx_model/crest.py``.
+
+Samples outside every window are random over the whole 20-bit range, so a window that takes one sample too many or too few fails. The windows hold moderate random samples, random samples over the whole 20-bit range, samples on and one step beyond both DAC rails, full-scale samples that all saturate at the DAC, the most negative value everywhere (peak 2^19) and silence, at N = 1,024 to 3,000 and at N = 65,534, whose power exceeds 2^48. The run also has a restart 333 indices into a window and one 35 indices after a start (the closest the sequencer allows at D = 28), stops, a counter load 10 channel samples after a finish, which takes that window's report and the running window, a load to just below the wrap of the timestamp that shortens a channel sample, a load far above 2^32, and a reset inside a window. A window that a restart aborts or that a load or the reset cuts must not report, and a window ended by a stop must.
 
 Front end and analysis bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
