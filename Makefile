@@ -27,11 +27,11 @@ TOP_CASES := $(filter-out $(PRODUCT_CASES),$(CASES))
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET --quiet-stats
 SLANG := slang --quiet
 
-.PHONY: help lint test test-random elab model-test noise-floor noise-floor-square glitch-target pulse-target mutants clean pps-two-chips \
+.PHONY: help lint test test-random elab model-test noise-floor noise-floor-square crest-factor glitch-target pulse-target mutants clean pps-two-chips \
 	monitor-switch kinds-fault
 
 help:
-	@echo "targets: lint test elab coverage formal mutants model-test noise-floor noise-floor-square glitch-target pulse-target kinds-fault unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
+	@echo "targets: lint test elab coverage formal mutants model-test noise-floor noise-floor-square crest-factor glitch-target pulse-target kinds-fault unit-<name> case-<name> case-random-<name>[.<seed>] test-random product-case-<name>"
 	@echo "release: synth pnr equivalence gate-sim"
 
 # Lint both shipped builds
@@ -65,8 +65,8 @@ elab-small:
 # Self-checking tests
 test:
 	$(PYTHON) scripts/run_suite.py --known dv/known_issues.txt --logs $(BUILD)/logs model-test $(addprefix unit-,$(UNITS)) \
-	  $(addprefix case-,$(TOP_CASES)) pps-two-chips $(addprefix product-case-,$(filter-out noise_floor noise_floor_square,$(PRODUCT_CASES))) \
-	  noise-floor noise-floor-square \
+	  $(addprefix case-,$(TOP_CASES)) pps-two-chips $(addprefix product-case-,$(filter-out noise_floor noise_floor_square crest_factor%,$(PRODUCT_CASES))) \
+	  noise-floor noise-floor-square crest-factor \
 	  glitch-target pulse-target monitor-switch kinds-fault $(RANDOM_RUNS)
 
 model-test:
@@ -175,6 +175,13 @@ noise-floor: product-case-noise_floor
 noise-floor-square: product-case-noise_floor_square
 	$(PYTHON) dv/model/noise_floor.py --case dv/tests/cases/noise_floor_square.json --excitation square \
 	  --frames $(BUILD)/cases/noise_floor_square/received.txt
+
+# Crest factor of 1,024 square tones after a 16-seed search, and the same in SINE mode
+crest-factor: product-case-crest_factor_1024 product-case-crest_factor_sine_1024
+	$(PYTHON) dv/model/crest_factor.py --case dv/tests/cases/crest_factor_1024.json --excitation square \
+	  --run $(BUILD)/cases/crest_factor_1024
+	$(PYTHON) dv/model/crest_factor.py --case dv/tests/cases/crest_factor_sine_1024.json --excitation sine \
+	  --run $(BUILD)/cases/crest_factor_sine_1024
 
 # Glitch monitor target through the monitor unit, scored from the simulator's flags
 glitch-target:
