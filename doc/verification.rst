@@ -641,6 +641,12 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``crest_registers``
      - meter reads that complete in the cycle before and in the cycle of a report, the peak limit, ``CREST_OVERS`` and the sticky OVER bit, clears of OVER, of the counter and of the sticky maximum in the cycle of a report and in other cycles, and ``CREST_WINDOWS`` cleared
      -
+   * - ``crest_load_before_report``
+     - a PPS counter load in the cycle before the registers would take a window's report, which is then not reported, and the PPS start's window reported next with timestamp T0 + 512
+     -
+   * - ``crest_load_at_report``
+     - a PPS counter load in the very cycle in which the registers take a window's report, which stays reported
+     -
    * - ``crest_longest_1024``
      - the meter at N = 65,534 with 1,024 tones at amplitude shift 0 and headroom 0, a full-scale composite whose channel sums and DAC samples saturate, with a power above 2^48 read in the cycle of its report
      -
