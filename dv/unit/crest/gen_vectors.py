@@ -261,6 +261,27 @@ def build(rng):
     at = seg.stop()
     cycles = 2 * (at + REPORT_LEAD + 40)
     plan.append((seg, cycles))
+
+    # Load in the cycle after a report, which stands
+    seg = Segment(rng, 0x2000, 3000)
+    at = seg.start(SETTLE_SAMPLES, 1024, "wide")
+    at = seg.boundary(1024, "moderate")
+    due = 2 * (at - 1024 + REPORT_LEAD) + 1
+    seg.truncate(at - 1024 + REPORT_LEAD + 1)
+    plan.append((seg, due + 1))
+
+    # Load in the cycle before a report, which is lost
+    seg = Segment(rng, 0x4000, 3000)
+    at = seg.start(SETTLE_SAMPLES, 1024, "fullscale")
+    at = seg.stop()
+    due = 2 * (at + REPORT_LEAD) + 1
+    plan.append((seg, due - 1))
+
+    # One more window to show that the meter runs on after both
+    seg = Segment(rng, 0x6000, 3000)
+    at = seg.start(SETTLE_SAMPLES, 1024, "edges")
+    at = seg.stop()
+    plan.append((seg, 2 * (at + REPORT_LEAD + 40)))
     return plan
 
 
