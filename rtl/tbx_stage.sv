@@ -42,25 +42,25 @@ module tbx_stage
     logic [PHASE_BITS-1:0]      quotient;
   } item_t;
 
-  logic                  busy;
-  logic                  tracking;
-  logic                  dither_on;
-  logic  [SEED_BITS-1:0] dither_state;
-  logic  [SEED_BITS-1:0] dither_next;
+  logic                   busy;
+  logic                   tracking;
+  logic                   dither_on;
+  logic  [ SEED_BITS-1:0] dither_state;
+  logic  [ SEED_BITS-1:0] dither_next;
   logic  [PHASE_BITS-1:0] dither;
-  logic  [STEP_BITS-1:0] step;
-  logic                  reading;
-  logic                  advance;
-  logic                  ready;
-  logic  [TONE_BITS-1:0] read_tone;
-  logic                  read_valid;
-  logic  [TONE_BITS-1:0] data_tone;
-  logic  [     STAGES:0] valid;
-  item_t                 item       [STAGES+1];
-  logic                  out_valid;
+  logic  [ STEP_BITS-1:0] step;
+  logic                   reading;
+  logic                   advance;
+  logic                   ready;
+  logic  [ TONE_BITS-1:0] read_tone;
+  logic                   read_valid;
+  logic  [ TONE_BITS-1:0] data_tone;
+  logic  [      STAGES:0] valid;
+  item_t                  item         [STAGES+1];
+  logic                   out_valid;
   // The offset has been added before the last stage, so its field is left unread there.
   /* verilator lint_off UNUSEDSIGNAL */
-  item_t                 out;
+  item_t                  out;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Step through the pass

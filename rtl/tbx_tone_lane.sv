@@ -251,11 +251,12 @@ module tbx_tone_lane
   else $error("lane %0d CORDIC output unknown while running", LANE);
 
   // The CORDIC's signs equal the square wave's at every angle, so this checks that both leave at
-  // the same stage. An unknown angle still gives a known CORDIC output, so both must be known.
+  // the same stage. An unknown angle can still give a known CORDIC output in simulation, so the
+  // check waits until both are known.
   a_square_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({iq, square_q[CORDIC_LATENCY-1]}) |->
-      square_q[CORDIC_LATENCY-1] == {iq.im[LANE_VALUE_BITS-1], iq.re[LANE_VALUE_BITS-1]})
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {iq, square_q[CORDIC_LATENCY-1]}
+  ) |-> square_q[CORDIC_LATENCY-1] == {iq.im[LANE_VALUE_BITS-1], iq.re[LANE_VALUE_BITS-1]})
   else $error("lane %0d square signs out of step with the CORDIC", LANE);
 
   a_value_known :
