@@ -6,6 +6,8 @@ import os
 import sys
 import time
 
+import numpy as np
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tbx_model import BlockModel  # noqa: E402
@@ -20,6 +22,19 @@ FULL_SCALE = 32767
 MODES = {"sine": 0, "square": 1}
 FIELDS = ("CREST_TIME", "CREST_PEAK", "CREST_POWER_LO", "CREST_POWER_HI", "CREST_DAC_SATS", "CREST_CSUM_SATS")
 FULL_MASK = 0xFFFFFFFF
+DAC_LAG = 8 * 17
+
+
+def dither(seed, tones):
+    """Offsets d_t of a plan, the top 16 bits of x_(t+1) of xorshift32 from the seed."""
+    values = []
+    x = seed
+    for _ in range(tones):
+        x ^= (x << 13) & 0xFFFFFFFF
+        x ^= x >> 17
+        x ^= (x << 5) & 0xFFFFFFFF
+        values.append(x >> 16)
+    return values
 
 
 class Verdict:
@@ -58,6 +73,33 @@ def simulated_reads(folder):
             if fields[1] in ("R", "r"):
                 reads.append((int(fields[0]), int(fields[2], 16), int(fields[3], 16), int(fields[5], 16)))
     return reads
+
+
+def dac_samples(folder):
+    """DAC port samples from dac.txt, which the testbench compared with the design word by word."""
+    path = os.path.join(folder, "dac.txt")
+    if not os.path.exists(path):
+        raise SystemExit(f"{path} is missing, run the case on the simulator first")
+    with open(path) as handle:
+        text = "".join(line.strip() for line in handle)
+    if len(text) % 32 or "x" in text.lower():
+        raise SystemExit(f"{path} has open digits or a short line")
+    words = np.frombuffer(bytes.fromhex(text), dtype=">u2").reshape(-1, 8).astype(np.int64)
+    words = np.where(words >= 1 << 15, words - (1 << 16), words)
+    dac_re = words[:, [7, 5, 3, 1]].reshape(-1)
+    dac_im = words[:, [6, 4, 2, 0]].reshape(-1)
+    return dac_re, dac_im
+
+
+def port_figures(report, dac_re, dac_im):
+    """Peak and power of the window's 8N samples at the DAC port, which carries them 17 channel samples on."""
+    first = 8 * report.window.start + DAC_LAG
+    last = first + 8 * report.window.length
+    if last > len(dac_re):
+        return None
+    part_re, part_im = dac_re[first:last], dac_im[first:last]
+    peak = int(max(np.abs(part_re).max(), np.abs(part_im).max()))
+    return peak, int(np.sum(part_re * part_re)) + int(np.sum(part_im * part_im))
 
 
 def check_reads_match_model(reads, model, verdict):
@@ -121,6 +163,15 @@ def evaluate(case_path, folder, excitation, say):
     sets, sets_end = meter_sets(reads)
     say(f"{len(sets)} windows read as whole sets on the simulator")
 
+    # Measure every reported window again from the DAC port
+    dac_re, dac_im = dac_samples(folder)
+    ported = [(report, port_figures(report, dac_re, dac_im)) for report in model.crest_reports]
+    ported = [(report, figures) for report, figures in ported if figures is not None]
+    verdict.check(bool(ported) and all(figures[1] == report.result.power for report, figures in ported),
+                  f"the power of all {len(ported)} windows within the run matches the DAC port's words")
+    verdict.check(all(figures[0] == report.result.peak for report, figures in ported if not report.result.dac_sats),
+                  "the peak of every window without a saturated sample matches the DAC port's words")
+
     # Find the search and its windows
     outcomes = model.search_outcomes
     if not verdict.check(len(outcomes) == 1, f"one search in the case (found {len(outcomes)})"):
@@ -143,6 +194,7 @@ def evaluate(case_path, folder, excitation, say):
     for report in plan_off:
         say(describe("plan off", report, sets))
     verdict.check(len(plan_off) >= 3, "at least three windows with the plan off")
+    verdict.check(all(not report.window.plan.enable for report in plan_off), "the plan is off in those windows")
     tone_sets = [model.control.params[report.window.params] for report in plan_off]
     verdict.check(all(not params.offset.any() for params in tone_sets), "every phase offset zero in those windows")
     verdict.check(all(params.enable.all() and len(set(params.shift.tolist())) == 1 for params in tone_sets),
@@ -164,6 +216,11 @@ def evaluate(case_path, folder, excitation, say):
     verdict.check(sorted(ranked) == list(range(run.count)), f"all {run.count} candidates measured")
     verdict.check(all(on_simulator(report, sets) for report in ranked.values()),
                   "every candidate's measured window read on the simulator")
+    verdict.check(all(report.window.plan == run.plan(number) for number, report in ranked.items()),
+                  "every measured window has its candidate's plan in force")
+    verdict.check(all(model.control.params[report.window.params].offset.tolist()
+                      == dither(run.plan(number).seed, model.tones) for number, report in ranked.items()),
+                  "every measured window's offsets are its seed's dither on the zero table offsets")
     best = best_candidate([ranked[number].result for number in sorted(ranked)])
     verdict.check(best is not None and outcome["best"] == best and run.committed == best,
                   f"the model commits candidate {run.committed}, the best by saturations and peak is {best}")
@@ -191,6 +248,8 @@ def evaluate(case_path, folder, excitation, say):
     for report in later:
         say(describe("landed", report, sets))
     measured = ranked[best].result
+    verdict.check(all(report.window.plan == run.plan(best) for report in later),
+                  "the best's plan is in force after its landing")
     verdict.check(len(later) >= 2 and all((r.result.peak, r.result.power, r.result.dac_sats, r.result.csum_sats)
                                       == (measured.peak, measured.power, measured.dac_sats, measured.csum_sats)
                                       for r in later),
