@@ -5,6 +5,7 @@ rtl/tbx_reset_sync.sv
 rtl/tbx_count_jump.sv
 rtl/tbx_desc_fifo.sv
 rtl/tbx_stage.sv
+rtl/tbx_step_arm.sv
 rtl/tbx_sweep.sv
 rtl/tbx_search.sv
 rtl/tbx_settings.sv

@@ -23,13 +23,11 @@ module tbx_sweep
   localparam logic [SHIFT_BITS-1:0] FIRST_SHIFT = SHIFT_BITS'(REDUCE_STEPS - 1);
 
   logic                   running;
-  logic                   first_step;
   logic                   returning;
   logic                   end_return;
   logic [ SWEEP_BITS-1:0] windows;
   logic [ SWEEP_BITS-1:0] steps;
   logic [ SWEEP_BITS-1:0] index;
-  logic [ SWEEP_BITS-1:0] starts;
   logic [WINDOW_BITS-1:0] n;
   logic [WINDOW_BITS-1:0] step_mod;
   logic [WINDOW_BITS-1:0] offset;
@@ -45,16 +43,29 @@ module tbx_sweep
   logic [  REDUCE_BITS:0] reduce_difference;
   logic [REDUCE_BITS-1:0] reduce_next;
 
-  logic                   counted;
   logic                   armed;
+  logic                   waiting;
+  logic                   overdue;
   logic                   sweep_landed;
   logic                   last_landed;
   logic                   pass;
   logic                   cancel;
 
-  // Wait for K - 1 starts after each landing, except for the first step
-  assign counted = (32'(starts) + 32'd1 >= 32'(windows));
-  assign armed = req.staged && (first_step || counted);
+  // Arm each step K - 1 starts after the landing before it
+  tbx_step_arm #(
+      .COUNT_BITS(SWEEP_BITS)
+  ) u_step_arm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .go       (req.go),
+      .landed   (sweep_landed),
+      .win_start(req.win_start),
+      .staged   (req.staged),
+      .windows  (windows),
+      .armed    (armed),
+      .waiting  (waiting),
+      .overdue  (overdue)
+  );
 
   assign sweep_landed = running && req.landed;
   assign last_landed = returning || (index == steps && !end_return);
@@ -101,25 +112,21 @@ module tbx_sweep
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running    <= 1'b0;
-      first_step <= 1'b0;
       returning  <= 1'b0;
       end_return <= 1'b0;
       windows    <= SWEEP_BITS'(1);
       steps      <= SWEEP_BITS'(1);
       index      <= '0;
-      starts     <= '0;
       n          <= WINDOW_BITS'(N_RESET);
       offset     <= '0;
       late       <= 1'b0;
     end else if (req.go) begin
       running    <= 1'b1;
-      first_step <= 1'b1;
       returning  <= 1'b0;
       end_return <= req.end_return;
       windows    <= req.windows;
       steps      <= req.steps;
       index      <= SWEEP_BITS'(1);
-      starts     <= '0;
       n          <= req.n;
       offset     <= '0;
       late       <= 1'b0;
@@ -128,14 +135,8 @@ module tbx_sweep
         offset <= reduce_next[WINDOW_BITS-1:0];
       end
 
-      if (sweep_landed) begin
-        starts     <= '0;
-        first_step <= 1'b0;
-        if (!first_step && starts >= windows) begin
-          late <= 1'b1;
-        end
-      end else if (req.win_start && starts != '1) begin
-        starts <= starts + 1'b1;
+      if (sweep_landed && overdue) begin
+        late <= 1'b1;
       end
 
       if (req.stop || (sweep_landed && last_landed)) begin
@@ -154,7 +155,7 @@ module tbx_sweep
   assign rsp.running = running;
   assign rsp.pass    = pass;
   assign rsp.cancel  = cancel;
-  assign rsp.hold    = running && !first_step && !counted;
+  assign rsp.hold    = running && waiting;
   assign rsp.offset  = offset;
   assign rsp.index   = index;
   assign rsp.late    = late;
