@@ -135,6 +135,7 @@ class Window:
     capture: int = 0
     excite: int = SINE
     plan: Plan = PLAN_RESET
+    boundary: bool = False
 
     def tag(self):
         return track.Tag(self.track, self.count, self.land, self.clear)
@@ -272,6 +273,7 @@ class Control:
         if finish or abort:
             current.end = g
             current.kind = "finish" if finish else "abort"
+            current.boundary = finish
             self.current = None
 
         if start:

@@ -18,11 +18,12 @@ class Report:
 
 def reports(control, yr_re, yr_im, clipped):
     """Every reported window in report order. A window is reported when it finishes at its boundary, unless a
-    counter load falls after its start and before its report."""
+    counter load falls after its start and before its report. A window that a load discards at the demodulators
+    can still have been reported."""
     pps = control.pps
     found = []
     for window in control.windows:
-        if window.kind != "finish":
+        if not window.boundary:
             continue
         start, length = window.start, window.length
         if 8 * (start + length) > len(yr_re) or start + length > len(clipped):
