@@ -80,6 +80,30 @@
 #define TBX_CAPTURE_TRUNCATED 0x2B4u
 #define TBX_CAPTURE_COINCIDENT 0x2B8u
 #define TBX_CAPTURE_DROPS 0x2BCu
+#define TBX_EXCITATION 0x300u
+#define TBX_EXCITATION_STATUS 0x304u
+#define TBX_PLAN_NEXT 0x308u
+#define TBX_PLAN_NEXT_SEED 0x30Cu
+#define TBX_PLAN_ACTIVE 0x310u
+#define TBX_PLAN_ACTIVE_SEED 0x314u
+#define TBX_CREST_TIME 0x320u
+#define TBX_CREST_PEAK 0x324u
+#define TBX_CREST_POWER_LO 0x328u
+#define TBX_CREST_POWER_HI 0x32Cu
+#define TBX_CREST_DAC_SATS 0x330u
+#define TBX_CREST_CSUM_SATS 0x334u
+#define TBX_CREST_WINDOWS 0x338u
+#define TBX_CREST_MAX_PEAK 0x33Cu
+#define TBX_CREST_LIMIT 0x340u
+#define TBX_CREST_OVERS 0x344u
+#define TBX_CREST_STATUS 0x348u
+#define TBX_SEARCH_COUNT 0x360u
+#define TBX_SEARCH_BASE 0x364u
+#define TBX_SEARCH_CONTROL 0x368u
+#define TBX_SEARCH_STATUS 0x36Cu
+#define TBX_SEARCH_BEST_SEED 0x370u
+#define TBX_SEARCH_BEST_PEAK 0x374u
+#define TBX_SEARCH_BEST_SATS 0x378u
 #define TBX_CAPTURE_TONE 0x4000u
 #define TBX_TABLE 0x8000u
 #define TBX_TRACK_TONE 0xC000u
@@ -138,6 +162,7 @@
 /* COMMIT, write only, reads as zero */
 #define TBX_COMMIT_SWAP 0x1u
 #define TBX_COMMIT_NEW_N 0x2u
+#define TBX_COMMIT_PLAN 0x4u
 
 /* DELAY, in channel samples, written only while idle */
 #define TBX_DELAY_MASK 0x000000FFu
@@ -289,6 +314,40 @@
 #define TBX_CAPTURE_COINCIDENCE_MASK 0x00000FFFu
 #define TBX_CAPTURE_COINCIDENCE_RESET 16u
 
+/* EXCITATION reads the mode written last, EXCITATION_STATUS the mode in force */
+#define TBX_EXCITATION_MODE 0x1u
+#define TBX_EXCITATION_SINE 0u
+#define TBX_EXCITATION_SQUARE 1u
+#define TBX_EXCITATION_HELD 0x2u
+
+/* PLAN_NEXT and PLAN_ACTIVE, seeds must not be zero */
+#define TBX_PLAN_ENABLE 0x1u
+#define TBX_PLAN_SEED_RESET 1u
+
+/* Crest meter results, peak and saturation counts in bits [19:0], power in 50 bits */
+#define TBX_CREST_PEAK_MASK 0x000FFFFFu
+#define TBX_CREST_POWER_HI_MASK 0x0003FFFFu
+#define TBX_CREST_SATS_MASK 0x000FFFFFu
+#define TBX_CREST_LIMIT_MASK 0x000FFFFFu
+#define TBX_CREST_LIMIT_RESET 32767u
+#define TBX_CREST_STATUS_OVER 0x1u
+
+/* Search, M from 1 to 16, seeds b to b + M - 1 all above zero and below 2^32 */
+#define TBX_SEARCH_COUNT_MASK 0x0000001Fu
+#define TBX_SEARCH_COUNT_MIN 1u
+#define TBX_SEARCH_COUNT_MAX 16u
+#define TBX_SEARCH_BASE_RESET 1u
+#define TBX_SEARCH_GO 0x1u
+#define TBX_SEARCH_STOP 0x2u
+#define TBX_SEARCH_STATUS_RUNNING 0x1u
+#define TBX_SEARCH_STATUS_DONE 0x2u
+#define TBX_SEARCH_STATUS_ENDED 0x4u
+#define TBX_SEARCH_MEASURED_SHIFT 8
+#define TBX_SEARCH_MEASURED_MASK 0x00001F00u
+#define TBX_SEARCH_BEST_SHIFT 16
+#define TBX_SEARCH_BEST_MASK 0x000F0000u
+#define TBX_SEARCH_BEST_SATS_MASK 0x001FFFFFu
+
 /* Tone table */
 #define TBX_TABLE_BANK_STRIDE 0x2000u
 #define TBX_TABLE_ENTRY_STRIDE 8u
@@ -375,6 +434,12 @@ static inline uint32_t tbx_word1(unsigned amp, int enable)
 static inline uint32_t tbx_track_eta(int16_t re, int16_t im)
 {
   return ((uint32_t)(uint16_t)im << TBX_TRACK_ETA_IM_SHIFT) | (uint32_t)(uint16_t)re;
+}
+
+/* Join the two halves of a window's power */
+static inline uint64_t tbx_crest_power(uint32_t low, uint32_t high)
+{
+  return ((uint64_t)(high & TBX_CREST_POWER_HI_MASK) << 32) | low;
 }
 
 /* Pack a capture setting */
