@@ -79,6 +79,8 @@ module tb_tone_stage
   logic [WINDOW_BITS-1:0] next_offset;
   logic [WINDOW_BITS-1:0] late_offset;
   longint late_cycle;
+  plan_t                  pass_plan;
+  int unsigned            dither      [TONES];
 
   tbx_table #(
       .CFG  (CFG),
@@ -114,6 +116,7 @@ module tb_tone_stage
     req.host_en      = 1'b0;
     req.host_we      = 1'b0;
     req.pass_offset  = 'x;
+    req.plan         = plan_t'({$urandom, $urandom});
     req.n            = next_n;
     req.offset       = (cyc == late_cycle) ? late_offset : next_offset;
     next_offset      = req.offset;
@@ -177,6 +180,21 @@ module tb_tone_stage
     end
   endtask
 
+  // Draw the plan of the next pass, a quarter of them with the smallest seeds, and its dither
+  task automatic choose_plan();
+    logic [31:0] x;
+    pass_plan.enable = $urandom_range(0, 2) != 0;
+    pass_plan.seed = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : $urandom;
+    if (pass_plan.seed == 0) pass_plan.seed = 1;
+    x = pass_plan.seed;
+    for (int tone = 0; tone < TONES; tone++) begin
+      x ^= x << 13;
+      x ^= x >> 17;
+      x ^= x << 5;
+      dither[tone] = pass_plan.enable ? int'(x[31:16]) : 0;
+    end
+  endtask
+
   // Start a pass in the current cycle and return the cycle of its first read
   function automatic longint first_read(longint start_cycle);
     return (start_cycle + 1 > TONES) ? start_cycle + 1 : TONES;
@@ -185,7 +203,9 @@ module tb_tone_stage
   // N follows in the next cycle, as it does from the register file's flops, and a sweep offset
   // comes SWEEP_LATE cycles after the start, when the sweep has reduced its first step
   task automatic start_pass(bit track, int unsigned n, int unsigned offset);
+    choose_plan();
     req.stage_start = 1'b1;
+    req.plan        = pass_plan;
     req.stage_track = track;
     req.stage_bank  = 1'b0;
     next_n          = WINDOW_BITS'(n);
@@ -210,7 +230,9 @@ module tb_tone_stage
                             decided[index], n), data.wq, (word << PHASE_BITS) / n);
       check_value($sformatf("%s: wr of tone %0d (w %0d, a %0d, N %0d)", step, index, entry.w,
                             decided[index], n), data.wr, (word << PHASE_BITS) % n);
-      check_value($sformatf("%s: offset of tone %0d", step, index), data.offset, entry.offset);
+      check_value($sformatf("%s: offset of tone %0d (plan %0d, seed %h)", step, index,
+                            pass_plan.enable, pass_plan.seed), data.offset,
+                  (entry.offset + dither[index]) % (1 << PHASE_BITS));
       check_value($sformatf("%s: amplitude of tone %0d", step, index), data.amp, entry.amp);
       check_value($sformatf("%s: enable of tone %0d", step, index), data.enable, entry.enable);
       if (words[index].cycle >= ready_cycle) fail($sformatf("%s: write after completion", step));
