@@ -145,11 +145,13 @@ def on_simulator(report, sets):
     return sets.get(report.time) == {(result.peak, result.power, result.dac_sats, result.csum_sats)}
 
 
-def describe(label, report, sets):
+def describe(label, report, sets, model):
     result = report.result
     read = "read" if on_simulator(report, sets) else "NOT READ"
-    return (f"{label:>10} {report.window.start:>7} {result.peak:>7} {result.power:>16} {result.dac_sats:>6} "
-            f"{result.csum_sats:>6} {result.crest_db:>8.2f}  {read}")
+    start = report.window.start
+    synth = int(model.raw_synth_clip[start:start + report.window.length].sum())
+    return (f"{label:>10} {start:>7} {result.peak:>7} {result.power:>16} {result.dac_sats:>6} "
+            f"{result.csum_sats:>6} {synth:>6} {result.crest_db:>8.2f}  {read}")
 
 
 def evaluate(case_path, folder, excitation, say):
@@ -185,14 +187,15 @@ def evaluate(case_path, folder, excitation, say):
     if not verdict.check(first_landing is not None, "candidate 0 landed"):
         return verdict.failures
     length = reports[0].window.length
-    header = f"{'':>10} {'start':>7} {'peak':>7} {'power':>16} {'D_s':>6} {'C_s':>6} {'crest dB':>8}"
+    # The synth column counts the model's synthesis clip events, which the meter does not count.
+    header = f"{'':>10} {'start':>7} {'peak':>7} {'power':>16} {'D_s':>6} {'C_s':>6} {'synth':>6} {'crest dB':>8}"
 
     # Score the plan-off windows
     plan_off = [report for report in reports if report.window.start + report.window.length <= first_landing]
     say(f"plan off, every offset zero: {len(plan_off)} windows")
     say(header)
     for report in plan_off:
-        say(describe("plan off", report, sets))
+        say(describe("plan off", report, sets, model))
     verdict.check(len(plan_off) >= 3, "at least three windows with the plan off")
     verdict.check(all(not report.window.plan.enable for report in plan_off), "the plan is off in those windows")
     tone_sets = [model.control.params[report.window.params] for report in plan_off]
@@ -209,7 +212,7 @@ def evaluate(case_path, folder, excitation, say):
     ranked = dict(outcome["ranked"])
     for number in range(run.count):
         if number in ranked:
-            say(describe(f"{number}", ranked[number], sets) + f"   {run.plan(number).seed}")
+            say(describe(f"{number}", ranked[number], sets, model) + f"   {run.plan(number).seed}")
         else:
             say(f"{number:>10} not measured")
     verdict.check(run.outcome == "done", "the search is done, not ended early")
@@ -246,7 +249,7 @@ def evaluate(case_path, folder, excitation, say):
              if landing is not None and report.window.start > landing and report.cycle < sets_end]
     say(f"after the best's landing at index {landing}: {len(later)} windows")
     for report in later:
-        say(describe("landed", report, sets))
+        say(describe("landed", report, sets, model))
     measured = ranked[best].result
     verdict.check(all(report.window.plan == run.plan(best) for report in later),
                   "the best's plan is in force after its landing")
@@ -268,6 +271,11 @@ def evaluate(case_path, folder, excitation, say):
         verdict.check(measured.dac_sats == 0 and measured.csum_sats == 0,
                       "the best's measured window has no DAC or channel-sum saturation")
         verdict.check(figure <= TARGET_DB, f"the best's crest factor {figure:.2f} dB is at most {TARGET_DB} dB")
+
+        # Check the synthesis bank, whose clips the meter cannot see, left the best's peak whole
+        start = ranked[best].window.start
+        verdict.check(not model.raw_synth_clip[start:start + length].any(),
+                      "no synthesis clip event in the best's measured window")
     else:
         say(f"  sine figures only: saturations {measured.saturations}, crest factor {figure:.2f} dB "
             f"against {TARGET_DB} dB")
