@@ -642,7 +642,10 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - meter reads that complete in the cycle before and in the cycle of a report, the peak limit, ``CREST_OVERS`` and the sticky OVER bit, clears of OVER, of the counter and of the sticky maximum in the cycle of a report and in other cycles, and ``CREST_WINDOWS`` cleared
      -
    * - ``crest_load_before_report``
-     - a PPS counter load in the cycle before the registers would take a window's report, which is then not reported, and the PPS start's window reported next with timestamp T0 + 512
+     - a PPS counter load two cycles before the registers would take a window's report, on the first cycle of a channel sample. The window is not reported, and the PPS start's window is reported next with timestamp T0 + 512
+     -
+   * - ``crest_load_short_report``
+     - a PPS counter load in the cycle before the registers would take a window's report, which shortens that channel sample to one cycle, so that the load cycle is the first cycle of the report's channel sample and the window stays reported
      -
    * - ``crest_load_at_report``
      - a PPS counter load in the very cycle in which the registers take a window's report, which stays reported
