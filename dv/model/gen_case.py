@@ -15,7 +15,7 @@ from tbx_model.case import expand_tracking, load_case  # noqa: E402
 from tbx_model.channel_gain import CENTRE, measured_gains  # noqa: E402
 from tbx_model.capture import BOTH, EVENTS, WINDOWS  # noqa: E402
 from tbx_model.control import (CAPTURE_COUNTERS, CAPTURE_PAGE, CAPTURE_REGION, CREST_PAGE,  # noqa: E402
-                                CREST_REGISTERS, NAMES, REGISTERS, Access)
+                                CREST_REGISTERS, NAMES, REGISTERS, TABLE_BANK_STRIDE, TABLE_BASE, Access)
 from tbx_model.excite import SQUARE  # noqa: E402
 from tbx_model.pairs import square_collisions  # noqa: E402
 from tbx_model.model import PULSE_GATES  # noqa: E402
@@ -177,6 +177,60 @@ def square_report(case, model):
                         f"{first.victim} reference harmonic {first.reference}; set square_collisions to run it")
     if case["square_collisions"] and not found:
         raise CaseError("the case asks for a square-mode collision, but no SQUARE window has one")
+    return lines
+
+
+def quiet_run(case, accesses, ready, sources):
+    """Completed windows by sequence number of a run with the source tones disabled in every table write."""
+    quiet = copy.deepcopy(accesses)
+    for access in quiet:
+        offset = access.address - TABLE_BASE
+        if access.write and 0 <= offset < 2 * TABLE_BANK_STRIDE and offset % 8 == 4:
+            if (offset % TABLE_BANK_STRIDE) // 8 in sources:
+                access.data &= ~0x10
+    without = BlockModel(case["tones"], case["cycles"], quiet, case["converter"], ready=ready, seed=case["seed"],
+                         progress=None, pps=case["pps"]).run()
+    return {entry["window"].sequence: entry for entry in without.completed}
+
+
+# Measure what each square-mode collision adds to its victim
+def square_pickup(case, accesses, ready, model):
+    """For a case that asks for collisions: run the model again with each victim's source tones disabled, and give
+    the victim's mean change of I and Q over the windows without over-range or clip flags in either run. A window
+    with the reconfiguration flag is counted, because both runs share every landing, but its samples from before
+    the start or the landing carry less of the pickup."""
+    if not case["square_collisions"]:
+        return []
+    control = model.control
+    found = {}
+    for window in control.windows:
+        if window.excite != SQUARE:
+            continue
+        params = control.params[window.params]
+        for collision in square_collisions(params.word, params.modulus, params.enable.astype(bool)):
+            if collision.source != collision.victim:
+                found.setdefault(collision.victim, set()).add((collision.source, collision.excitation,
+                                                               collision.reference))
+    lines = []
+    runs = {}
+    for victim, pairs in sorted(found.items()):
+        sources = frozenset(source for source, _, _ in pairs)
+        if sources not in runs:
+            runs[sources] = quiet_run(case, accesses, ready, sources)
+        pairs_of = runs[sources]
+        used = [entry for entry in model.completed
+                if entry["window"].excite == SQUARE and not entry["flags"] & 3 and not entry["saturated"][victim]
+                and entry["window"].sequence in pairs_of and not pairs_of[entry["window"].sequence]["flags"] & 3]
+        named = ", ".join(f"tone {source} (n {n}, m {m})" for source, n, m in sorted(pairs))
+        if not used:
+            lines.append(f"square pickup on tone {victim} from {named}: no window to measure it")
+            continue
+        changes = [complex(entry["i"][victim] - pairs_of[entry["window"].sequence]["i"][victim],
+                           entry["q"][victim] - pairs_of[entry["window"].sequence]["q"][victim]) for entry in used]
+        mean = sum(changes) / len(changes)
+        flagged = sum(1 for entry in used if entry["flags"] & 4)
+        lines.append(f"square pickup on tone {victim} from {named}: I {mean.real:+.1f}, Q {mean.imag:+.1f} "
+                     f"over {len(used)} windows ({flagged} with the reconfiguration flag)")
     return lines
 
 
@@ -416,6 +470,7 @@ def generate(case_path, out_dir, quiet=False):
     if "channel_gains" in case["converter"]:
         check_channel_gains(case, reference_accesses, ready, model, say)
     gate_lines = check_pulse_gates(case, reference_accesses, ready, model)
+    gate_lines += square_pickup(case, reference_accesses, ready, model)
     os.makedirs(out_dir, exist_ok=True)
 
     # Write bus transfers
