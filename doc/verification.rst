@@ -624,7 +624,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - the same switches with capture on in BOTH mode, in ADC mode with noise and a resonator on tone 4 under 60% random ``tready``. The pulse in a SINE window gives an event, and the one in a SQUARE window, where the SINE calibration no longer fits, gives none
      -
    * - ``square_pair_33``
-     - a (3, 3) pair in SQUARE mode at N = 65,520, tone 1 sitting N/3 above tone 0, whose fixed pickup the frame carries as the model predicts
+     - a (3, 3) pair in SQUARE mode at N = 65,520, tone 1 sitting N/3 above tone 0, whose fixed pickup the frames carry as the model predicts. The generator prints the pickup of each tone (I about -135,000 and Q about +38,000 on tone 0) over two windows, the second of them clean
      -
    * - ``square_track_writes``
      - ``EXCITATION`` refused with ``TRACK_MODE`` RUN and HOLD and while the return to OFF is pending, and accepted with the loop off, and ``TRACK_MODE`` RUN and HOLD refused while an excitation write is held
