@@ -154,10 +154,8 @@ class Segment:
 
     def truncate(self, index):
         """End the segment's stimulus at index with any window left open."""
-        first, length = self.open or (index, 0)
-        self.ctl[index:] &= 0
+        self.ctl[index:] = 0
         self.open = None
-        return first, length
 
 
 def cycles_of(segment, cycles):
