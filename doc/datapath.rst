@@ -778,11 +778,11 @@ The crest meter (``tbx_crest``) watches the synthesis bank's output. The window 
 * the saturated DAC samples D_s, the number of samples n of the window at which re(yr[n]) or im(yr[n]) lies outside the 16-bit range,
 * the channel-sum saturations C_s, the number of generator indices g from s to s + N - 1 at which any channel X_c[g] is clipped (Channel sum).
 
-The sum D_s + C_s is the window's saturations. The per-component crest factor of the window is P / sqrt(E / (2 x 8N)), which the host computes.
+The sum D_s + C_s is the window's saturations. A saturation of v inside the synthesis bank (Synthesis bank) is not among them: it trims the samples yr, and so the peak, without being counted, and only the synth clip events (``SYNTH_CLIPS``) show it. Choose amplitudes and headroom at which v does not saturate when you compare plans by the meter. The per-component crest factor of the window is P / sqrt(E / (2 x 8N)), which the host computes.
 
-A window is reported when its finish (a boundary or a stop's boundary, or a restart at the boundary) follows its start with no abort between them. At the report the meter's registers take P, E, D_s, C_s and the window's timestamp (bits [31:0] of the descriptor's timestamp, the counter C in the first cycle of channel sample s), in the first cycle of channel sample s + N + 24, so a read that completes in that cycle or later returns them. A window discarded by a restart that is not at its boundary (an abort) is not reported, and neither is any window that has not been reported by a counter load's cycle t_L, nor one that starts before t_L and would end after it. A stop lets the running window end at its boundary, so that window is reported. The DAC port's zeros after a load, and the idle lanes' zeros, never belong to a reported window.
+A window is reported when its finish (a boundary or a stop's boundary, or a restart at the boundary) follows its start with no abort between them. The report of the window is its report cycle, the second cycle of channel sample s + N + 23. At the end of that cycle the meter's registers take P, E, D_s, C_s and the window's timestamp (bits [31:0] of the descriptor's timestamp, the counter C in the first cycle of channel sample s), so a read that completes in the report cycle returns the previous window's values and a read from the first cycle of channel sample s + N + 24 on returns the new ones. A window discarded by a restart that is not at its boundary (an abort) is not reported, and neither is any window that has not been reported by a counter load's cycle t_L, nor one that starts before t_L and would end after it. A stop lets the running window end at its boundary, so that window is reported. The DAC port's zeros after a load, and the idle lanes' zeros, never belong to a reported window.
 
-At each report the sticky maximum peak takes max(sticky, P). A write of ``CREST_MAX_PEAK`` sets it to zero. A report in the cycle of that write leaves it at P. A report with P above the peak limit (``CREST_LIMIT``, as in force before a write of it in the same cycle) increments ``CREST_OVERS`` and sets the sticky status bit OVER in ``CREST_STATUS``. Every report increments ``CREST_WINDOWS``. The reset values are zero for the results, the sticky peak and the counters, and 32,767 for the limit, so that by default a window counts when its peak lies beyond full scale.
+At each report the sticky maximum peak takes max(sticky, P). A write of ``CREST_MAX_PEAK`` sets it to zero. A write that completes in the report cycle and the report take effect together, so the sticky peak then reads P. A report with P above the peak limit (``CREST_LIMIT``, as in force before a write of it in the same cycle) increments ``CREST_OVERS`` and sets the sticky status bit OVER in ``CREST_STATUS``. Every report increments ``CREST_WINDOWS``. The reset values are zero for the results, the sticky peak and the counters, and 32,767 for the limit, so that by default a window counts when its peak lies beyond full scale.
 
 Search
 ~~~~~~
@@ -795,7 +795,7 @@ The search takes a meter report as the measurement of candidate c when its times
 
 At the report of candidate M - 1, the search commits the best candidate: its staging pass starts as a commit with PLAN alone completed in the report cycle, with the best's plan, and it lands at the first window start at or after the decision index of the cycle in which the pass completes. When the best is candidate M - 1 itself, nothing is committed and it stays. The search is running from the cycle after GO to the first cycle of the channel sample of the best's landing, or to the cycle after the last report when the last candidate stays, and it is then done.
 
-A STOP (``SEARCH_CONTROL``), an engine stop that is accepted, a restart that is accepted, or a counter load (in cycle t_L) ends the search early. From that cycle the search stages nothing more, neither a candidate nor the best, and ranks no more reports. A candidate whose pass has started is a committed change: it still lands, at the first window start at or after the decision index of its pass's completion (after an engine stop, the next start from idle), and the search is running until the first cycle of the channel sample of that landing. With no candidate pending, the search stops running in the cycle after the one that ends it. It is then ended early (not done), with the best so far in its status, even when the change that lands is the best's. The plan in force is the last candidate that landed, not the best.
+A STOP (``SEARCH_CONTROL``), an engine stop that is accepted, a restart that is accepted, or a counter load (in cycle t_L) ends the search early. From that cycle the search stages nothing more, neither a candidate nor the best, and ranks no more reports. A candidate whose pass has started is a committed change: it still lands, and the search is running until the first cycle of the channel sample of that landing. A candidate whose pass completes after the cycle that ends the search, or has completed and is armed already, lands at the first window start at or after the decision index of the cycle in which it is armed or completes. A candidate that has completed and is still held for its slot is armed in the cycle that ends the search. After an engine stop the landing is at the next start from idle. With no candidate pending, the search stops running in the cycle after the one that ends it. It is then ended early (not done), with the best so far in its status, even when the change that lands is the best's. The plan in force is the last candidate that landed, not the best.
 
 While a search runs, ``COMMIT``, ``SWEEP_CONTROL.GO``, ``TRACK_MODE`` and ``EXCITATION`` writes are rejected, and GO is rejected while a search runs, while a change is pending, while a sweep runs, while ``TRACK_MODE`` is not OFF or the loop is on, and while the engine is not running. Settings writes (``HEADROOM``, ``FE_CONTROL``, ``IQ_GAIN``, ``IQ_PHASE``, ``CAPTURE_MODE``) are accepted and land by their own rules, and a settings landing at a candidate's landing start increments the epoch once. ``STATUS`` shows each candidate's pass and landing as a pending change with neither pending swap nor pending new N, as for a sweep step.
 

@@ -908,7 +908,7 @@ The excitation mode, the phase plan, the crest meter and the search have their o
 
 ``EXCITATION_STATUS`` bit 0 takes its new value in the first cycle of the channel sample of the start at which the mode lands, as ``EPOCH`` does, or in the cycle after a write that applies at once. Bit 1 is set from the cycle after a held write of ``EXCITATION`` until the same cycle of the landing. ``PLAN_ACTIVE`` and ``PLAN_ACTIVE_SEED`` change at a landing in that same cycle. ``STATUS`` bit 9 (settings pending) shows a held excitation write like any other setting.
 
-The meter's result registers all change together, in the first cycle of channel sample s + N + 24 of the reported window. To read one window's results as a set, read ``CREST_WINDOWS`` before and after them and repeat when it has changed. ``CREST_WINDOWS`` and ``CREST_OVERS`` follow the rules of the counters in the register map. A write of ``CREST_STATUS`` clears the bits written as one, and a report in the cycle of the write sets OVER again. The sticky peak and the two counters show a report from the same cycle as the result registers.
+The meter's result registers all change together, at the end of the report cycle (the second cycle of channel sample s + N + 23 of the reported window). To read one window's results as a set, read ``CREST_WINDOWS`` before and after them and repeat when it has changed. ``CREST_WINDOWS`` and ``CREST_OVERS`` follow the rules of the counters in the register map. A write of ``CREST_STATUS`` clears the bits written as one, and a report in the cycle of the write sets OVER again. The sticky peak and the two counters show a report from the same cycle as the result registers, and a write of any of them in the report cycle takes effect together with the report, so a clearing write of a counter then reads 1.
 
 ``SEARCH_STATUS`` bit 0 is set from the cycle after an accepted GO and clears as the datapath chapter states under Search, in the same cycle as bit 1 or bit 2 sets. GO clears bits 1 and 2, the count of measured candidates, the best candidate field and the three best registers. The count of measured candidates and the best registers take each ranked report from the cycle after the report.
 
@@ -955,10 +955,10 @@ Crest requests that meet
      - the search ends; nothing more is staged
    * - STOP, engine stop, restart or counter load while a candidate's or the best's pass runs or its change is pending
      - the change lands as a committed change, and the search ends at that landing; reports after the stop are not ranked
-   * - write of ``CREST_MAX_PEAK`` in the cycle of a report
+   * - write of ``CREST_MAX_PEAK`` in a report cycle
      - the sticky peak takes the report's peak
-   * - read of a result register in the cycle of a report
-     - the read returns the reported window's value
+   * - read of a result register in a report cycle
+     - the read returns the previous window's value, and a read in the next cycle the reported window's
    * - reset in mid-search
      - the search, the plan, the mode and every crest register return to their reset values
 
