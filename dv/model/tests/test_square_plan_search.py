@@ -314,3 +314,29 @@ def test_block_search_commits_the_lowest_peak():
     assert len(peaks) == 4 and outcome["best"] == best
     assert values == [2 | (4 << 8) | (best << 16), 77 + best, min(peaks), 0, 77 + best]
     assert model.control.plan_active == Plan(True, 77 + best)
+
+
+def test_tracking_pass_and_return_to_off_keep_dither():
+    print("plan: a tracking pass and the return to OFF stage every tone with its dither")
+    ops = [{"cycle": 10, "write": "N_NEXT", "data": LENGTH},
+           {"cycle": 12, "write": "FE_CONTROL", "data": 1},
+           {"cycle": 20, "write": "PLAN_NEXT", "data": 1},
+           {"cycle": 22, "write": "PLAN_NEXT_SEED", "data": 31},
+           {"cycle": 690, "write": "TRACK_MODE", "data": 1},
+           {"cycle": 700, "write": "COMMIT", "data": 3 | COMMIT_PLAN},
+           {"cycle": 1200, "write": "CONTROL", "data": 1},
+           {"cycle": 8000, "write": "TRACK_MODE", "data": 0}]
+    tone_set = {"kind": "fixed", "words": WORDS, "bank": 1, "amp": 2, "random_phase": False}
+    cycles = 12000
+    case = prepare_case({"tones": 64, "cycles": cycles, "ops": ops, "tone_set": tone_set})
+    offsets = np.zeros(64, dtype=np.int64)
+    offsets[9] = 2
+    control = Control(64, (cycles + 1) // 2 + 64, case["accesses"], (),
+                      [{"cycle": 5520, "offsets": offsets, "count": 1}]).run()
+    tracked = control.track_changes[0]["params"]
+    assert np.array_equal(tracked.offset, dither(31, 64))
+    assert np.array_equal(tracked.word, (np.array(WORDS * 8) + offsets) % LENGTH)
+    returned = control.params[control.windows[-1].params]
+    assert control.windows[-1].land is False and not control.track_on
+    assert np.array_equal(returned.offset, dither(31, 64))
+    assert np.array_equal(returned.word, np.array(WORDS * 8) % LENGTH)
