@@ -263,3 +263,48 @@ Photon-pulse capture changed the architecture, so its plan was reviewed in the s
      - low
      - The region sits at 0x4000 + 16t and ``paddr`` stays 16 bits.
      - ``case-capture_rejects`` (the region at its first and last tone and one address past it), ``unit-regs``
+
+Review of square-wave excitation and crest-factor control
+---------------------------------------------------------
+
+Square-wave excitation, the phase plan, the crest meter and the search changed the architecture, so their plan was reviewed in the same way before design work. The reviewer worked six cases through the plan that broke it. The reviewer also recomputed the quadrant sign bits (exactly 50% duty), L = 24 against the CORDIC's amplitude (-0.12 dB), the power ratio of 0.9 dB (0.79 dB per tone with L = 24), the crest-factor formula, eight squares and magnitudes a cycle, the two-window hold against a staging pass of 1,064 cycles at 1,024 tones, a clean measured window behind the landing window, 2L per sample for a square tone on its own reference, and the noise-floor target being unaffected by fixed pickups, which add a bias but no noise, and found them sound. The cases below compare every frame bit for bit, and read the crest page against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - N = 65,520, tones A at +55 MHz (w = 16,016) and B at -20 MHz (w = 59,696) in one channel pass the collision rule of the first release, but in SQUARE mode A's -3rd harmonic and B's reference -3rd harmonic share bin 17,472, so B picks up A with weight 1/9. At N = 1,040, w = 345 and w = 1 meet through the (3, 5) pair with weight 1/15. The plan claimed that the old rule kept square tone sets clean.
+     - high
+     - Square-mode tone sets are free of collisions for every excitation and reference harmonic pair with \|n m\| <= 15, including the neighbouring-channel mapping, and the case generator refuses a square-mode set that breaks the rule unless the case asks for the collision. Crosstalk through harmonics that fall on other resonators is stated as a limitation of square mode.
+     - the pair-rule tests of ``model-test`` (both examples of this row), ``case-square_pair_33`` (a (3, 3) pair at N = 65,520 whose frames match the model, with the pickup the model measures given in the case summary), ``noise-floor-square`` (1,024 tones that pass the pair rule)
+   * - Q2
+     - A full-scale tone at N = 65,520 puts about 5.6e14 into the window power, twice 2^48, and the worst case is about 2^50. The 48-bit accumulate was also a one-cycle 48-bit add, past the budget of one 32-bit add a stage.
+     - medium
+     - A 50-bit power sum, kept in pieces whose carries are registered into the next piece a cycle later and resolved after the window's last sample.
+     - ``product-case-crest_longest_1024`` (N = 65,534, full-scale composite, power above 2^48, meter registers bit-exact with the model), ``unit-crest``, synthesis of ``tbx_crest`` alone in both builds
+   * - Q3
+     - Tracking in RUN at N = 65,520 with eta_t from a SINE sweep, and the host switches to SQUARE. The settings landing kept the loop state, but square I and Q carry the harmonic terms, so eta_t leaves a constant error and the loop walks the tones off their resonances.
+     - medium
+     - An excitation write is rejected unless the tracking mode is OFF and the loop is off, and tracking cannot leave OFF while an excitation write is held. Calibrations are stated to belong to one mode.
+     - ``case-square_track_writes`` (EXCITATION written with TRACK_MODE OFF, RUN and HOLD and while the return to OFF is pending, and TRACK_MODE written while an excitation write is held)
+   * - Q4
+     - M = 4, N = 1,024. After the last candidate lands and before its report no change is pending and no sweep runs, so a second GO passed every check, staged a new candidate over the unmeasured window, and collided with the first search's commit of the best and its status.
+     - medium
+     - GO is rejected while a search runs, which lasts until the best's landing, or until the last report when the last candidate stays. STOP stages nothing further, neither a candidate nor the best.
+     - ``case-search_go_running`` (GO just after GO, after the last candidate's landing and between the last report and the best's landing), ``case-search_stop_points`` (STOP before a candidate's landing, in its measured window, and between the last report and the best's landing)
+   * - Q5
+     - The search ranked candidates by the DAC peak only. A candidate with the lowest DAC peak can still saturate a channel sum in every window, flagging every frame clip, while a rejected candidate did not, and the saturation trims the peak it contributes to.
+     - medium
+     - The meter also counts channel-sum saturations in its window, and candidates are ranked by saturations first, then by peak. A saturation of v inside the synthesis bank is not counted, which the specification states as a limitation.
+     - ``product-case-search_saturate_1024`` (a headroom at which some candidates saturate a channel sum, and the model's pick, with no saturation, lands)
+   * - Q6
+     - Base seed 0 gave candidate seeds 1, 1, 2, ..., and base 0xFFFFFFFF gave 0xFFFFFFFF, 1, 1, so two candidates were the same plan.
+     - low
+     - Seeds are b + c modulo 2^32, and a GO whose seeds include 0 is rejected.
+     - ``case-search_base_seeds`` (b = 0 and b = 0xFFFFFFFF with M = 2 rejected, a base just below the wrap accepted)
