@@ -626,6 +626,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``square_pair_33``
      - a (3, 3) pair in SQUARE mode at N = 65,520, tone 1 sitting N/3 above tone 0, whose fixed pickup the frames carry as the model predicts. The generator prints the pickup of each tone (I about -135,000 and Q about +38,000 on tone 0) over two windows, the second of them clean
      -
+   * - ``square_held_idle``
+     - ``EXCITATION`` written while idle with a ``HEADROOM`` write held through a stop. The mode is held with it and both land at the next start from idle with one new epoch
+     -
    * - ``square_track_writes``
      - ``EXCITATION`` refused with ``TRACK_MODE`` RUN and HOLD and while the return to OFF is pending, and accepted with the loop off, and ``TRACK_MODE`` RUN and HOLD refused while an excitation write is held
      -
