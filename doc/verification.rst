@@ -662,6 +662,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``search_stop_points``
      - STOP while the second candidate's pass runs, in the second candidate's measured window, and between the last report and the best's landing, with the candidates that still land and the reports that are not ranked
      -
+   * - ``search_stop_last``
+     - STOP in the last candidate's measured window with no pass pending. The search ends in the next cycle with the best so far, stages nothing more, and the plan in force stays the last candidate's
+     -
    * - ``search_base_seeds``
      - GO refused with b = 0, with b = 0xFFFFFFFF and M = 2, with both bits, while idle and while a change is pending, bad counts and a zero seed refused, and searches from b = 0xFFFFFFFF (M = 1) and b = 0xFFFFFFFE (M = 2) run to the end
      -
