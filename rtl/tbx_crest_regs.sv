@@ -83,8 +83,8 @@ module tbx_crest_regs
   logic                               clear_overs;
   logic  [  CREST_PEAK_BITS-1:0]      limit_next;
   logic                               over;
-  logic                               report_seen;
-  logic                               over_seen_last;
+  logic                               report_last;
+  logic                               over_last;
 
   // Accepted requests
   logic                               write_excite;
@@ -104,7 +104,7 @@ module tbx_crest_regs
   logic  [  CREST_PEAK_BITS-1:0]      limit;
   logic  [SEARCH_COUNT_BITS-1:0]      search_count;
   logic  [        SEED_BITS-1:0]      search_base;
-  logic                               over_seen;
+  logic                               over_status;
   logic  [  CREST_PEAK_BITS-1:0]      max_peak;
   logic  [                 31:0]      result_time;
   logic  [  CREST_PEAK_BITS-1:0]      result_peak;
@@ -204,7 +204,7 @@ module tbx_crest_regs
         OFFSET_CSUM_SATS: rdata = APB_DATA_BITS'(result_csum_sats);
         OFFSET_MAX_PEAK: rdata = APB_DATA_BITS'(max_peak);
         OFFSET_LIMIT: rdata = APB_DATA_BITS'(limit);
-        OFFSET_CREST_STATUS: rdata[STATUS_OVER] = over_seen;
+        OFFSET_CREST_STATUS: rdata[STATUS_OVER] = over_status;
         OFFSET_SEARCH_COUNT: rdata = APB_DATA_BITS'(search_count);
         OFFSET_SEARCH_BASE: rdata = search_base;
         OFFSET_SEARCH_CONTROL: rdata = '0;
@@ -283,24 +283,24 @@ module tbx_crest_regs
   // value, so the write of the report's cycle looks back at the pulse.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_seen    <= 1'b0;
-      over_seen_last <= 1'b0;
-      max_peak       <= '0;
-      over_seen      <= 1'b0;
+      report_last <= 1'b0;
+      over_last   <= 1'b0;
+      max_peak    <= '0;
+      over_status <= 1'b0;
     end else begin
-      report_seen    <= report.report;
-      over_seen_last <= over;
+      report_last <= report.report;
+      over_last   <= over;
 
       if (report.report && (write_max_peak && write || report.peak > max_peak)) begin
         max_peak <= report.peak;
       end else if (write_max_peak && write) begin
-        max_peak <= report_seen ? result_peak : '0;
+        max_peak <= report_last ? result_peak : '0;
       end
 
       if (over) begin
-        over_seen <= 1'b1;
+        over_status <= 1'b1;
       end else if (write_status && write && wdata[STATUS_OVER]) begin
-        over_seen <= over_seen_last;
+        over_status <= over_last;
       end
     end
   end
@@ -309,8 +309,8 @@ module tbx_crest_regs
   // A counter cleared in the report's cycle takes the report again, so it reads 1.
   assign clear_windows = write && write_counter && !counter_index;
   assign clear_overs = write && write_counter && counter_index;
-  assign counter_events[COUNTER_WINDOWS] = report.report || (report_seen && clear_windows);
-  assign counter_events[COUNTER_OVERS] = over || (over_seen_last && clear_overs);
+  assign counter_events[COUNTER_WINDOWS] = report.report || (report_last && clear_windows);
+  assign counter_events[COUNTER_OVERS] = over || (over_last && clear_overs);
 
   tbx_counters #(
       .COUNTERS(COUNTERS),
