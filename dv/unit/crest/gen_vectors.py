@@ -39,8 +39,11 @@ START_SPACING = 35
 CTL_FINISH = 1 << 0
 CTL_START = 1 << 1
 CTL_ABORT = 1 << 2
+CTL_CLIP = 1 << 3
+CTL_LAND = 1 << 4
 CTL_WIN_START = 1 << 5
 CTL_RUN = 1 << 6
+CTL_TRACK_LAND = 1 << 7
 
 PRESAT_MIN = -(1 << (PRESAT_BITS - 1))
 PRESAT_MAX = (1 << (PRESAT_BITS - 1)) - 1
@@ -60,7 +63,10 @@ class Segment:
         self.yr_re = rng.integers(PRESAT_MIN, PRESAT_MAX + 1, size)
         self.yr_im = rng.integers(PRESAT_MIN, PRESAT_MAX + 1, size)
         self.clip = rng.random(samples) < 0.5
+        # Scatter the control bits that the meter must not take
         self.ctl = np.zeros(samples, dtype=np.int64)
+        for bit in (CTL_CLIP, CTL_LAND, CTL_TRACK_LAND):
+            self.ctl[rng.random(samples) < 0.1] |= bit
         self.windows = []
         self.open = None
         self.load_cycle = None
@@ -154,7 +160,7 @@ class Segment:
 
     def truncate(self, index):
         """End the segment's stimulus at index with any window left open."""
-        self.ctl[index:] = 0
+        self.ctl[index:] &= CTL_CLIP | CTL_LAND | CTL_TRACK_LAND
         self.open = None
 
 
