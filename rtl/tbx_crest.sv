@@ -44,6 +44,10 @@ module tbx_crest
   localparam int unsigned MARK_STAGES = DAC_LEAD + ACC_STAGE / 2;
   localparam int unsigned CLIP_STAGE = LAT_TONE + LAT_CSUM + 1;
 
+  // A boundary start can be followed by a restart one index later, so two stamps can wait at once
+  localparam int unsigned STAMP_DEPTH = 2;
+  localparam int unsigned STAMP_COUNT_BITS = $clog2(STAMP_DEPTH + 1);
+
   // Cycles from a finish at the accumulators to the report
   localparam int unsigned REPORT_DELAY = 2 * (CREST_REPORT_LEAD - MARK_STAGES);
 
@@ -112,8 +116,10 @@ module tbx_crest
   logic                               window_done;
   logic                               window_open;
   logic                               take;
-  logic        [       WORD_BITS-1:0] stamp_next;
-  logic                               stamp_waiting;
+  logic                               stamp_push;
+  logic                               stamp_to_head;
+  logic        [       WORD_BITS-1:0] stamp_queue   [ STAMP_DEPTH];
+  logic        [STAMP_COUNT_BITS-1:0] stamp_count;
   logic        [       WORD_BITS-1:0] stamp_open;
 
   power_sum_t                         power;
@@ -268,25 +274,31 @@ module tbx_crest
     end
   end
 
-  // Stamp the start and hand the stamp over when the window opens
+  // Queue the stamp of each start until its window opens
+  assign stamp_push = tick.cs_first && gen_ctl.win_start;
+  assign stamp_to_head = stamp_count == '0 || (stamp_count == STAMP_COUNT_BITS'(1) && begin_window);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stamp_waiting <= 1'b0;
+      stamp_count <= '0;
     end else if (tick.load) begin
-      stamp_waiting <= 1'b0;
-    end else if (tick.cs_first && gen_ctl.win_start) begin
-      stamp_waiting <= 1'b1;
-    end else if (begin_window) begin
-      stamp_waiting <= 1'b0;
+      stamp_count <= '0;
+    end else if (stamp_push && !begin_window) begin
+      stamp_count <= stamp_count + 1'b1;
+    end else if (!stamp_push && begin_window) begin
+      stamp_count <= stamp_count - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tick.cs_first && gen_ctl.win_start) begin
-      stamp_next <= tick.count[WORD_BITS-1:0];
-    end
     if (begin_window) begin
-      stamp_open <= stamp_next;
+      stamp_open <= stamp_queue[0];
+      stamp_queue[0] <= stamp_queue[1];
+    end
+    if (stamp_push && stamp_to_head) begin
+      stamp_queue[0] <= tick.count[WORD_BITS-1:0];
+    end else if (stamp_push) begin
+      stamp_queue[1] <= tick.count[WORD_BITS-1:0];
     end
   end
 
@@ -368,14 +380,16 @@ module tbx_crest
     $error("tbx_crest: the pipeline does not fit the report lead");
   end
 
-  a_stamp_taken :
-  assert property (@(posedge clk) disable iff (checks_off || tick.load)
-      (tick.cs_first && gen_ctl.win_start) |-> !stamp_waiting)
-  else $error("tbx_crest: a window started before the last start reached the accumulators");
+  // Check the samples of the load cycle itself rather than disable on it, because simulators
+  // differ in whether disable iff sees the values before or after the edge.
+  a_stamp_room :
+  assert property (@(posedge clk) disable iff (checks_off) (stamp_push && !tick.load) |->
+      (stamp_count < STAMP_COUNT_BITS'(STAMP_DEPTH) || begin_window))
+  else $error("tbx_crest: a third start before the first reached the accumulators");
 
-  a_start_follows_stamp :
-  assert property (@(posedge clk) disable iff (checks_off || tick.load)
-      begin_window |-> stamp_waiting)
+  a_stamp_waiting :
+  assert property (@(posedge clk) disable iff (checks_off) (begin_window && !tick.load) |->
+      stamp_count != '0)
   else $error("tbx_crest: a window opened with no stamp");
 
   a_report_once :
@@ -383,8 +397,8 @@ module tbx_crest
   else $error("tbx_crest: report held for more than one cycle");
 
   a_report_second_cycle :
-  assert property (@(posedge clk) disable iff (checks_off || tick.load)
-      report.report |-> !tick.cs_first)
+  assert property (@(posedge clk) disable iff (checks_off) (report.report && !tick.load) |->
+      !tick.cs_first)
   else $error("tbx_crest: report outside the second cycle of a channel sample");
 
   a_fields_held :
