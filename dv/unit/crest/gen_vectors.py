@@ -31,8 +31,7 @@ CSUM_LAG = 10
 # A window whose finish sits at index f = s + N reports in the second cycle of channel sample
 # f + REPORT_LEAD, one cycle before the registers take it.
 REPORT_LEAD = 23
-# Starts as close as the sequencer lets them come: a restart once the previous start's marker has
-# left the reference delay at D = 28, and a start once a stop's finish has passed the demodulators
+# A start from idle as soon as a stop's finish has passed the demodulators at D = 28
 START_SPACING = 35
 
 # Generator control bits
@@ -216,7 +215,9 @@ def build(rng):
     at = seg.stop()
     at = seg.start(at + 200, 2048, "fullscale")
     at = seg.boundary(1024, "moderate")
-    at = seg.restart(at - 1024 + START_SPACING, 1100, "edges")
+    # Restart one index after a boundary start, which the marker rule allows because it counts
+    # from the last commanded start
+    at = seg.restart(at - 1024 + 1, 1100, "edges")
     at = seg.boundary(1024, "quiet")
     at = seg.boundary(1024, "rail")
     at = seg.stop()
