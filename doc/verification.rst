@@ -798,7 +798,7 @@ Tone
 
 After the CORDIC sweep the testbench stages two tone sets, lands N = 1,024 and then N = 1,040, restarts 333 channel samples into a window and stops. It then writes the shortest and the longest reference delay (28 and 255) while idle, starts and stops windows after each, and ends with a whole window at N = 65,520 in which four tones are enabled. Finish, start and abort markers and both clip inputs are random, so the sideband carries all four bits. The angles are read from inside the lanes. A tone's reference signs are compared only once its first window has started. The sideband is not compared for generator indices from 7 before to 1 after the reset or a delay write, and the whole reference word is not compared in the 2 channel samples after a delay write, because where the cut falls depends on the write latency of the delay line. The counter is never loaded, and there is no reset in mid-traffic.
 
-The run then sets SQUARE mode while idle and lands a new tone set at N = 1,024 in it. It switches back to SINE at a start, to SQUARE at the next start, to SINE and SQUARE again inside a window (one channel sample in SINE), to SQUARE at a landing of N = 1,040, to SINE and SQUARE at a restart, and to SINE and SQUARE on consecutive channel samples while idle. Every lane value and reference sign of both modes is compared, the signs of disabled tones included. Each staging pass of the table's own test takes a random plan, two thirds of them enabled and a quarter with seeds 1 to 3, and every staged offset is compared with (o + d_t) mod 2^16. The plan input is random in every cycle but the pass's start.
+The run then sets SQUARE mode while idle and lands a new tone set at N = 1,024 in it. It switches back to SINE at a start, to SQUARE at the next start, to SINE and SQUARE again inside a window (one channel sample in SINE), to SQUARE at a landing of N = 1,040, to SINE at the next boundary and to SQUARE at a restart 400 channel samples later, and to SINE and SQUARE on consecutive channel samples while idle. Every lane value and reference sign of both modes is compared, the signs of disabled tones included. Each staging pass of the table's own test takes a random plan, two thirds of them enabled and a quarter with seeds 1 to 3, and every staged offset is compared with (o + d_t) mod 2^16. The plan input is random in every cycle but the pass's start.
 
 Synthesis
 ~~~~~~~~~
