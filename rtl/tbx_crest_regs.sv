@@ -79,12 +79,7 @@ module tbx_crest_regs
   logic                               counter_index;
   logic  [    APB_DATA_BITS-1:0]      counter_value;
   logic  [         COUNTERS-1:0][0:0] counter_events;
-  logic                               clear_windows;
-  logic                               clear_overs;
-  logic  [  CREST_PEAK_BITS-1:0]      limit_next;
   logic                               over;
-  logic                               report_last;
-  logic                               over_last;
 
   // Accepted requests
   logic                               write_excite;
@@ -257,10 +252,9 @@ module tbx_crest_regs
   end
 
   // Take the meter's results at each report
-  // The registers show a report from the cycle after the meter's pulse, which is the report's own
-  // cycle for the page. A limit written in the pulse cycle is therefore already in force for it.
-  assign limit_next = (write && write_limit) ? wdata[CREST_PEAK_BITS-1:0] : limit;
-  assign over = report.report && report.peak > limit_next;
+  // A write in the report's cycle takes effect with it, so the report meets the limit before the
+  // write and a clearing write leaves the report's value.
+  assign over = report.report && report.peak > limit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,38 +273,28 @@ module tbx_crest_regs
   end
 
   // Keep the sticky peak and OVER
-  // A clearing write in the report's cycle, or in the pulse cycle before it, leaves the report's
-  // value, so the write of the report's cycle looks back at the pulse.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_last <= 1'b0;
-      over_last   <= 1'b0;
       max_peak    <= '0;
       over_status <= 1'b0;
     end else begin
-      report_last <= report.report;
-      over_last   <= over;
-
       if (report.report && (write_max_peak && write || report.peak > max_peak)) begin
         max_peak <= report.peak;
       end else if (write_max_peak && write) begin
-        max_peak <= report_last ? result_peak : '0;
+        max_peak <= '0;
       end
 
       if (over) begin
         over_status <= 1'b1;
       end else if (write_status && write && wdata[STATUS_OVER]) begin
-        over_status <= over_last;
+        over_status <= 1'b0;
       end
     end
   end
 
   // Count reports and those over the limit
-  // A counter cleared in the report's cycle takes the report again, so it reads 1.
-  assign clear_windows = write && write_counter && !counter_index;
-  assign clear_overs = write && write_counter && counter_index;
-  assign counter_events[COUNTER_WINDOWS] = report.report || (report_last && clear_windows);
-  assign counter_events[COUNTER_OVERS] = over || (over_last && clear_overs);
+  assign counter_events[COUNTER_WINDOWS] = report.report;
+  assign counter_events[COUNTER_OVERS]   = over;
 
   tbx_counters #(
       .COUNTERS(COUNTERS),

@@ -20,6 +20,9 @@ module tbx_search
   localparam int unsigned SLOT_BITS = 2;
   localparam logic [SLOT_BITS-1:0] SLOT_WINDOWS = SLOT_BITS'(2);
 
+  // Signed width of the best's saturations less the report's two counts
+  localparam int unsigned RANK_BITS = CREST_SATS_BITS + 2;
+
   logic                         running;
   logic                         done;
   logic                         ended;
@@ -41,14 +44,22 @@ module tbx_search
   logic [SEARCH_INDEX_BITS-1:0] target_index;
   logic [        SEED_BITS-1:0] target_seed;
 
-  // Best candidate so far
+  // Best candidate so far, and the report ranked in the cycle before
   logic [SEARCH_COUNT_BITS-1:0] measured;
   logic [SEARCH_INDEX_BITS-1:0] best_index;
   logic [        SEED_BITS-1:0] best_seed;
   logic [  CREST_PEAK_BITS-1:0] best_peak;
   logic [  CREST_SATS_BITS-1:0] best_sats;
+  logic [SEARCH_INDEX_BITS-1:0] kept_index;
+  logic [        SEED_BITS-1:0] kept_seed;
+  logic [  CREST_PEAK_BITS-1:0] kept_peak;
+  logic [  CREST_SATS_BITS-1:0] kept_sats;
+  logic                         take_best;
+  logic [SEARCH_INDEX_BITS-1:0] taken_index;
+  logic [        SEED_BITS-1:0] taken_seed;
+  logic [  CREST_PEAK_BITS-1:0] taken_peak;
+  logic [  CREST_SATS_BITS-1:0] taken_sats;
 
-  logic                         report_now;
   logic                         active;
   logic                         own_landed;
   logic                         candidate_landed;
@@ -56,10 +67,23 @@ module tbx_search
   logic                         report_taken;
   logic                         report_last;
   logic [  CREST_SATS_BITS-1:0] report_sats;
+  logic [        RANK_BITS-1:0] rank_best;
+  logic [        RANK_BITS-1:0] rank_dac;
+  logic [        RANK_BITS-1:0] rank_csum;
+  logic [        RANK_BITS-1:0] below_sum;
+  logic [        RANK_BITS-1:0] below_carry;
+  logic [        RANK_BITS-1:0] above_sum;
+  logic [        RANK_BITS-1:0] above_carry;
+  logic [        RANK_BITS-1:0] below;
+  logic [        RANK_BITS-1:0] above;
+  logic                         fewer_sats;
+  logic                         more_sats;
   logic                         report_better;
   logic                         best_stays;
   logic                         next_pass;
+  logic                         best_chosen;
   logic                         best_pass;
+  logic                         best_kept;
   logic                         pass;
   logic                         armed;
   logic                         waiting;
@@ -72,32 +96,60 @@ module tbx_search
   assign own_landed = running && pending && req.landed;
   assign candidate_landed = own_landed && !committing;
   assign last_candidate = index == last_index;
+  assign seed_next = seed + 1'b1;
 
   // Rank the measurement of a candidate
-  // The report counts in the cycle after the meter's pulse, when the registers show it, and only
-  // when its timestamp is that of the candidate's measured window. The meter holds the fields.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_now <= 1'b0;
-    end else begin
-      report_now <= req.report.report;
-    end
-  end
-
-  assign report_taken = active && report_now && target_valid && req.report.time_lo == target_time;
+  // A report counts in its own cycle, and only when its timestamp is that of the candidate's
+  // measured window.
+  assign report_taken = active && req.report.report && target_valid
+      && req.report.time_lo == target_time;
   assign report_last = target_index == last_index;
   assign report_sats = CREST_SATS_BITS'(req.report.dac_sats)
       + CREST_SATS_BITS'(req.report.csum_sats);
-  assign report_better = measured == '0 || report_sats < best_sats
-      || (report_sats == best_sats && req.report.peak < best_peak);
+
+  // Compare the report's saturations with the best's without adding the two counts first
+  // The report's fields arrive late in the cycle, so each test takes one carry-save step and
+  // one carry chain. The sign of best - D_s - C_s - 1 tells fewer, that of D_s + C_s - best - 1
+  // tells more, and neither means a tie.
+  assign rank_best = RANK_BITS'(kept_sats);
+  assign rank_dac = RANK_BITS'(req.report.dac_sats);
+  assign rank_csum = RANK_BITS'(req.report.csum_sats);
+
+  assign below_sum = rank_best ^ ~rank_dac ^ ~rank_csum;
+  assign below_carry = ((rank_best & ~rank_dac) | (rank_best & ~rank_csum) | (~rank_dac & ~rank_csum))
+      << 1 | RANK_BITS'(1);
+  assign above_sum = rank_dac ^ rank_csum ^ ~rank_best;
+  assign above_carry = ((rank_dac & rank_csum) | (rank_dac & ~rank_best) | (rank_csum & ~rank_best))
+      << 1;
+  assign below = below_sum + below_carry;
+  assign above = above_sum + above_carry;
+  assign fewer_sats = !below[RANK_BITS-1];
+  assign more_sats = !above[RANK_BITS-1];
+
+  assign report_better = measured == '0 || fewer_sats
+      || (!more_sats && req.report.peak < kept_peak);
   assign best_stays = report_taken && report_last && report_better;
 
   // Start the passes
-  // Candidate 0 starts with GO, each later one at the landing of the one before, and the best at
-  // the report of the last candidate unless that candidate is the best.
+  // Candidate 0 starts with GO, each later one at the landing of the one before, and the best
+  // after the report of the last candidate unless that candidate is the best.
   assign next_pass = candidate_landed && active && !last_candidate;
-  assign best_pass = report_taken && report_last && !report_better;
+  assign best_chosen = report_taken && report_last && !report_better;
   assign pass = req.go || next_pass || best_pass;
+
+  // Act on the last report in the cycle after it
+  // The ranking ends late in the report's cycle, so it only sets these flags. The best's pass then
+  // starts one cycle on and completes in the same channel sample, since the report falls in the
+  // second cycle of one. A STOP in between no longer undoes it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_pass <= 1'b0;
+      best_kept <= 1'b0;
+    end else begin
+      best_pass <= best_chosen && !req.go;
+      best_kept <= best_stays && !req.go;
+    end
+  end
 
   tbx_step_arm #(
       .COUNT_BITS(SLOT_BITS)
@@ -126,7 +178,6 @@ module tbx_search
       index      <= '0;
       last_index <= '0;
       seed       <= '0;
-      seed_next  <= '0;
     end else if (req.go) begin
       running    <= 1'b1;
       done       <= 1'b0;
@@ -137,16 +188,15 @@ module tbx_search
       index      <= '0;
       last_index <= SEARCH_INDEX_BITS'(req.count - 1'b1);
       seed       <= req.base;
-      seed_next  <= req.base + 1'b1;
     end else if (running) begin
       if (req.stop) begin
         stopped <= 1'b1;
       end
 
-      if (next_pass) begin
-        index     <= index + 1'b1;
-        seed      <= seed_next;
-        seed_next <= seed_next + 1'b1;
+      // Step on at every landing but the last, so a stop in the landing cycle reaches the pass alone
+      if (candidate_landed && !last_candidate) begin
+        index <= index + 1'b1;
+        seed  <= seed_next;
       end
 
       if (best_pass) begin
@@ -157,10 +207,10 @@ module tbx_search
       end
 
       // End at the landing of the last pass, or at once when nothing is pending
-      if (best_stays || (own_landed && committing && !stopped && !req.stop)) begin
+      if (best_kept || (own_landed && committing && !stopped && !req.stop)) begin
         running <= 1'b0;
         done    <= 1'b1;
-      end else if ((stopped || req.stop) && (own_landed || !pending)) begin
+      end else if ((stopped || req.stop) && (own_landed || !(pending || best_pass))) begin
         running <= 1'b0;
         ended   <= 1'b1;
       end
@@ -202,29 +252,48 @@ module tbx_search
   end
 
   // Keep the best candidate, ties to the earlier one
+  // The ranking decides late in the report's cycle, so it sets one flag, and the next cycle takes
+  // the best from the report's copy or the kept one through a multiplexer of flops. Reports come a
+  // window apart, so the ranking compares with the kept best, which has taken the last one by then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      measured   <= '0;
-      best_index <= '0;
-      best_seed  <= '0;
-      best_peak  <= '0;
-      best_sats  <= '0;
+      measured    <= '0;
+      kept_index  <= '0;
+      kept_seed   <= '0;
+      kept_peak   <= '0;
+      kept_sats   <= '0;
+      take_best   <= 1'b0;
+      taken_index <= '0;
+      taken_seed  <= '0;
+      taken_peak  <= '0;
+      taken_sats  <= '0;
     end else if (req.go) begin
       measured   <= '0;
-      best_index <= '0;
-      best_seed  <= '0;
-      best_peak  <= '0;
-      best_sats  <= '0;
-    end else if (report_taken) begin
-      measured <= measured + 1'b1;
-      if (report_better) begin
-        best_index <= target_index;
-        best_seed  <= target_seed;
-        best_peak  <= req.report.peak;
-        best_sats  <= report_sats;
+      kept_index <= '0;
+      kept_seed  <= '0;
+      kept_peak  <= '0;
+      kept_sats  <= '0;
+      take_best  <= 1'b0;
+    end else begin
+      if (report_taken) begin
+        measured <= measured + 1'b1;
       end
+      kept_index  <= best_index;
+      kept_seed   <= best_seed;
+      kept_peak   <= best_peak;
+      kept_sats   <= best_sats;
+      take_best   <= report_taken && report_better;
+      taken_index <= target_index;
+      taken_seed  <= target_seed;
+      taken_peak  <= req.report.peak;
+      taken_sats  <= report_sats;
     end
   end
+
+  assign best_index     = take_best ? taken_index : kept_index;
+  assign best_seed      = take_best ? taken_seed : kept_seed;
+  assign best_peak      = take_best ? taken_peak : kept_peak;
+  assign best_sats      = take_best ? taken_sats : kept_sats;
 
   // Hold a staged candidate for its slot until the search ends
   // The hold drops in the cycle that ends the search, so a restart accepted then can land it.
@@ -235,8 +304,8 @@ module tbx_search
   // wait for the report's comparison.
   assign rsp.seed       = req.go ? req.base : (last_candidate ? best_seed : seed_next);
 
-  assign rsp.running    = running;
-  assign rsp.done       = done;
+  assign rsp.running    = running && !best_kept;
+  assign rsp.done       = done || best_kept;
   assign rsp.ended      = ended;
   assign rsp.pass       = pass;
   assign rsp.measured   = measured;
@@ -251,7 +320,7 @@ module tbx_search
   assign checks_off = !rst_n;
 
   a_go_idle :
-  assert property (@(posedge clk) disable iff (checks_off) req.go |-> !running)
+  assert property (@(posedge clk) disable iff (checks_off) req.go |-> !rsp.running)
   else $error("tbx_search: GO while a search runs");
 
   a_count_legal :
@@ -261,7 +330,8 @@ module tbx_search
   else $error("tbx_search: GO with a candidate count or base seed out of range");
 
   a_pass_alone :
-  assert property (@(posedge clk) disable iff (checks_off) pass |-> !pending || own_landed)
+  assert property (@(posedge clk) disable iff (checks_off)
+      pass |-> !pending || own_landed || best_pass)
   else $error("tbx_search: pass started over a pending pass");
 
   a_landed_armed :
@@ -273,13 +343,20 @@ module tbx_search
       candidate_landed && !stopped |-> !overdue)
   else $error("tbx_search: candidate landed after its second start");
 
+  a_rank_exact :
+  assert property (@(posedge clk) disable iff (checks_off)
+      req.report.report |-> !take_best && fewer_sats == (report_sats < best_sats)
+      && more_sats == (report_sats > best_sats))
+  else $error("tbx_search: carry-save ranking differs from the sum of the saturations");
+
   a_measured_bound :
   assert property (@(posedge clk) disable iff (checks_off)
       measured <= SEARCH_COUNT_BITS'(last_index) + 1'b1 && best_index <= last_index)
   else $error("tbx_search: more candidates measured than started");
 
   a_status_apart :
-  assert property (@(posedge clk) disable iff (checks_off) !(done && ended) && !(running && (done || ended)))
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(rsp.done && rsp.ended) && !(rsp.running && (rsp.done || rsp.ended)))
   else $error("tbx_search: running, done and ended overlap");
 
   a_target_before_report :
