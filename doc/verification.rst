@@ -747,7 +747,7 @@ Unit testbenches
 
 A unit testbench drives one unit, or a short chain of units, on its own ports. You run one with ``make unit-<name>``, which first runs ``dv/unit/<name>/gen_vectors.py`` to write the stimulus and the expected values into ``build/unit/<name>``, and then the simulator on ``dv/unit/<name>/files.f`` with the top module ``tb_<name>`` and ``+vectors`` pointing to that folder. A run prints its progress and ends with ``PASS tb_<name>``, or stops with a fatal error that names the first fault. The testbenches share two pieces in ``dv/unit/``. ``tb_unit_pkg.sv`` takes the vector folder from ``+vectors`` and opens the vector files, and a missing folder or file stops the run. ``tb_watchdog.sv`` stops a run that passes the testbench's cycle limit with an ``ERROR`` line that gives the state of the run. The unit file lists do not define ``TBX_SMALL``, so a testbench built on ``CFG_BUILD`` runs the 1,024-tone configuration. The tone testbench is fixed at 64 tones, and the output-path and register testbenches run both builds side by side on one clock.
 
-The generators below do not call ``dv/model``. Each holds its own model of the datapath sections that its unit implements, and the analysis and synthesis generators read the prototype from ``dv/model/prototype.txt``. The register testbench has no generator and computes its expected values itself.
+The generators below do not call ``dv/model``, except that the crest meter's takes its window arithmetic from ``tbx_model/crest.py``. Each holds its own model of the datapath sections that its unit implements, and the analysis and synthesis generators read the prototype from ``dv/model/prototype.txt``. The register testbench has no generator and computes its expected values itself.
 
 .. list-table:: Unit testbenches
    :header-rows: 1
@@ -760,8 +760,13 @@ The generators below do not call ``dv/model``. Each holds its own model of the d
    * - ``unit-tone``
      - ``tbx_tone`` at 64 tones, a separate ``tbx_cordic``, and ``tbx_table`` with its staging pass and ``tbx_time``, each on its own reset
      - the generator's model of the phase accumulator, CORDIC and reference delay, and the testbench's own models of the staging pass and of tracking landings
-     - all CORDIC angles, then in each cycle the lane values, the CORDIC input angle of each lane and the reference signs and sideband, across a tracking landing that keeps N; then every word, loop request and completion cycle of tracking, sweep and commit passes, and commits and cancels that abandon tracking passes; then the epoch, N, first-of-epoch, tracking tags, loop state and landing pulses of every window start around tracking landings, commits, the return to OFF, settings landings, a stop, a restart and three PPS starts
-     - 65,536 angles, then 142,374 cycles, 4,431 cycles of staging passes and 76,398 cycles of window starts
+     - all CORDIC angles, then in each cycle the lane values, the CORDIC input angle of each lane and the reference signs and sideband, across a tracking landing that keeps N and in SINE and SQUARE mode across mode switches; then every word, loop request and completion cycle of tracking, sweep and commit passes, each with a random plan, and commits and cancels that abandon tracking passes; then the epoch, N, first-of-epoch, tracking tags, loop state and landing pulses of every window start around tracking landings, commits, the return to OFF, settings landings, a stop, a restart and three PPS starts
+     - 65,536 angles, then 153,538 cycles, 4,443 cycles of staging passes and 76,398 cycles of window starts
+   * - ``unit-crest``
+     - ``tbx_crest``
+     - the per-window arithmetic of ``tbx_model/crest.py`` over the generator's own windows, markers and loads
+     - the cycle of every report and its timestamp, peak, power and both saturation counts, held until the next report, and no report from an aborted window, a window cut by a load or a reset, or while in reset
+     - 181,918 cycles in seven segments, 20 reports, one window of N = 65,534
    * - ``unit-synth``
      - ``tbx_csum`` and ``tbx_synth`` at 1,024 tones, and ``tbx_fft16`` at 16-bit and 18-bit inputs
      - the generator's model of the channel sum, transform and synthesis bank, and ``numpy.fft`` within a tolerance
