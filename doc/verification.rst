@@ -747,7 +747,7 @@ Unit testbenches
 
 A unit testbench drives one unit, or a short chain of units, on its own ports. You run one with ``make unit-<name>``, which first runs ``dv/unit/<name>/gen_vectors.py`` to write the stimulus and the expected values into ``build/unit/<name>``, and then the simulator on ``dv/unit/<name>/files.f`` with the top module ``tb_<name>`` and ``+vectors`` pointing to that folder. A run prints its progress and ends with ``PASS tb_<name>``, or stops with a fatal error that names the first fault. The testbenches share two pieces in ``dv/unit/``. ``tb_unit_pkg.sv`` takes the vector folder from ``+vectors`` and opens the vector files, and a missing folder or file stops the run. ``tb_watchdog.sv`` stops a run that passes the testbench's cycle limit with an ``ERROR`` line that gives the state of the run. The unit file lists do not define ``TBX_SMALL``, so a testbench built on ``CFG_BUILD`` runs the 1,024-tone configuration. The tone testbench is fixed at 64 tones, and the output-path and register testbenches run both builds side by side on one clock.
 
-The generators below do not call ``dv/model``, except that the crest meter's takes its window arithmetic from ``tbx_model/crest.py``. Each holds its own model of the datapath sections that its unit implements, and the analysis and synthesis generators read the prototype from ``dv/model/prototype.txt``. The register testbench has no generator and computes its expected values itself.
+The generators in the table below do not call ``dv/model``, except that the crest meter's takes its window arithmetic from ``tbx_model/crest.py`` and the output path's its event frames from ``tbx_model/capture.py``. Each holds its own model of the datapath sections that its unit implements, and the analysis and synthesis generators read the prototype from ``dv/model/prototype.txt``. The register testbench has no generator and computes its expected values itself.
 
 .. list-table:: Unit testbenches
    :header-rows: 1
