@@ -7,6 +7,7 @@ dv/macros/fakeram_256x128.sv
 dv/macros/fakeram_32x46.sv
 rtl/tbx_ram_sp.sv
 rtl/tbx_stage.sv
+rtl/tbx_step_arm.sv
 rtl/tbx_sweep.sv
 rtl/tbx_search.sv
 rtl/tbx_settings.sv
