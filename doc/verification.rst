@@ -642,7 +642,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - a plan in force from the first landing through a sweep of two steps with the return and through two tracking passes, each of which stages every tone with its dither
      -
    * - ``crest_registers``
-     - meter reads that complete in the cycle before and in the cycle of a report, the peak limit, ``CREST_OVERS`` and the sticky OVER bit, clears of OVER, of the counter and of the sticky maximum in the cycle of a report and in other cycles, ``CREST_WINDOWS`` cleared, the counter cleared in the cycle before a report, and the limit raised in the cycle of a report, which that report does not see yet
+     - reads that complete in a report cycle (the previous window's values) and in the next cycle (the new ones), the peak limit, ``CREST_OVERS`` and the sticky OVER bit, writes completing in a report cycle that take effect together with the report (a counter clear reads 1, an OVER clear leaves it set, a sticky maximum clear leaves the report's peak, and a raised limit is not yet compared), the sticky maximum and ``CREST_WINDOWS`` cleared in other cycles, and the counter cleared in the cycle before a report cycle
      -
    * - ``crest_load_before_report``
      - a PPS counter load two cycles before the registers would take a window's report, on the first cycle of a channel sample. The window is not reported, and the PPS start's window is reported next with timestamp T0 + 512
