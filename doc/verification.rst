@@ -645,13 +645,13 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - reads that complete in a report cycle (the previous window's values) and in the next cycle (the new ones), the peak limit, ``CREST_OVERS`` and the sticky OVER bit, writes completing in a report cycle that take effect together with the report (a counter clear reads 1, an OVER clear leaves it set, a sticky maximum clear leaves the report's peak, and a raised limit is not yet compared), the sticky maximum and ``CREST_WINDOWS`` cleared in other cycles, and the counter cleared in the cycle before a report cycle
      -
    * - ``crest_load_before_report``
-     - a PPS counter load two cycles before the registers would take a window's report, on the first cycle of a channel sample. The window is not reported, and the PPS start's window is reported next with timestamp T0 + 512
+     - a PPS counter load in the cycle before a window's report cycle, on the first cycle of a channel sample. The window is not reported, and the PPS start's window is reported next with timestamp T0 + 512
      -
-   * - ``crest_load_short_report``
-     - a PPS counter load in the cycle before the registers would take a window's report, which shortens that channel sample to one cycle, so that the load cycle is the first cycle of the report's channel sample and the window stays reported
+   * - ``crest_load_in_report``
+     - a PPS counter load in a window's report cycle, which the load shortens to one cycle. The window is reported
      -
-   * - ``crest_load_at_report``
-     - a PPS counter load in the very cycle in which the registers take a window's report, which stays reported
+   * - ``crest_load_after_report``
+     - a PPS counter load in the cycle after a window's report cycle. The window stays reported
      -
    * - ``crest_longest_1024``
      - the meter at N = 65,534 with 1,024 tones at amplitude shift 0 and headroom 0, a full-scale composite whose channel sums and DAC samples saturate, with a power above 2^48 read in the cycle of its report
