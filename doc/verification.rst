@@ -654,7 +654,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - a PPS counter load in the cycle after a window's report cycle. The window stays reported
      -
    * - ``crest_longest_1024``
-     - the meter at N = 65,534 with 1,024 tones at amplitude shift 0 and headroom 0, a full-scale composite whose channel sums and DAC samples saturate, with a power above 2^48 read from the first cycle in which the report reads back. At 64 tones the power of a window of that length stays below about 2^46
+     - the meter at N = 65,534 with 1,024 tones at amplitude shift 0 and headroom 0, a full-scale composite whose channel sums and DAC samples saturate, with a power above 2^48 read from the first cycle in which the report reads back. It runs at 1,024 tones, because at 64 tones the four tones of a channel add to at most about 17,400 in magnitude, too little for that power
      -
    * - ``search_go_running``
      - GO, ``COMMIT``, ``SWEEP_CONTROL.GO``, ``TRACK_MODE`` and ``EXCITATION`` refused while a search of two candidates runs, GO also after the last candidate's landing and between the last report and the best's landing, and a ``HEADROOM`` landing at a candidate's landing start with one new epoch
