@@ -793,7 +793,7 @@ GO, when accepted in cycle t0, copies M and b and starts candidate 0 as a commit
 
 The search takes a meter report as the measurement of candidate c when its timestamp is the timestamp of c's measured window. Candidates are ranked first by their saturations D_s + C_s and then by peak P. The first measured candidate is the best so far, and a later one replaces it only when it is strictly better, so ties keep the earlier candidate. A candidate that saturates therefore never wins over one that does not, and a trimmed peak cannot look low.
 
-At the report of candidate M - 1, the search commits the best candidate: its staging pass starts as a commit with PLAN alone completed in the cycle after the report cycle, with the best's plan, and it lands at the first window start at or after the decision index of the cycle in which the pass completes. When the best is candidate M - 1 itself, nothing is committed and it stays. The search is running from the cycle after GO to the first cycle of the channel sample of the best's landing, or to the cycle after the last report when the last candidate stays, and it is then done.
+At the report of candidate M - 1, the search commits the best candidate: its staging pass starts as a commit with PLAN alone completed in the cycle after the report cycle, with the best's plan, and it lands at the first window start at or after the decision index of the cycle in which the pass completes. The search decides in the report cycle, so a STOP or another ending request that completes in the cycle after it no longer keeps the best from being staged, and the best then lands as a committed change. When the best is candidate M - 1 itself, nothing is committed and it stays. The search is running from the cycle after GO to the first cycle of the channel sample of the best's landing, or to the cycle after the last report when the last candidate stays, and it is then done.
 
 A STOP (``SEARCH_CONTROL``), an engine stop that is accepted, a restart that is accepted, or a counter load (in cycle t_L) ends the search early. From that cycle the search stages nothing more, neither a candidate nor the best, and ranks no more reports. A candidate whose pass has started is a committed change: it still lands, and the search is running until the first cycle of the channel sample of that landing. A candidate whose pass completes after the cycle that ends the search, or has completed and is armed already, lands at the first window start at or after the decision index of the cycle in which it is armed or completes. A candidate that has completed and is still held for its slot is armed in the cycle that ends the search. After an engine stop the landing is at the next start from idle. With no candidate pending, the search stops running in the cycle after the one that ends it. It is then ended early (not done), with the best so far in its status, even when the change that lands is the best's. The plan in force is the last candidate that landed, not the best.
 
