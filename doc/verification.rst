@@ -663,7 +663,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - STOP while the second candidate's pass runs, in the second candidate's measured window, and between the last report and the best's landing, with the candidates that still land and the reports that are not ranked
      -
    * - ``search_stop_report_edges``
-     - STOP completing in the cycle of the last report, which is then not ranked and commits nothing, and STOP completing in the cycle after it, when the report is ranked and the best, whose pass has started, still lands
+     - STOP completing in the last candidate's report cycle, whose report is then not ranked and commits nothing, and STOP completing in the cycle after the report cycle, when the report is ranked and the best, whose pass has started, still lands
      -
    * - ``search_stop_last``
      - STOP in the last candidate's measured window with no pass pending. The search ends in the next cycle with the best so far, stages nothing more, and the plan in force stays the last candidate's
