@@ -766,7 +766,7 @@ The generators in the table below do not call ``dv/model``, except that the cres
      - ``tbx_crest``
      - the per-window arithmetic of ``tbx_model/crest.py`` over the generator's own windows, markers and loads
      - the cycle of every report and its timestamp, peak, power and both saturation counts, held until the next report, and no report from an aborted window, a window cut by a load or a reset, or while in reset
-     - 181,918 cycles in seven segments, 20 reports, one window of N = 65,534
+     - 184,141 cycles in eight segments, 21 reports, one window of N = 65,534
    * - ``unit-synth``
      - ``tbx_csum`` and ``tbx_synth`` at 1,024 tones, and ``tbx_fft16`` at 16-bit and 18-bit inputs
      - the generator's model of the channel sum, transform and synthesis bank, and ``numpy.fft`` within a tolerance
@@ -815,7 +815,7 @@ Crest meter
 
 The crest meter testbench drives ``tbx_crest`` on its own ports: the time base, the generator control with its start, finish and abort markers, the csum clip and the tap. The tap carries yr[C + i - 132] in lane i of the cycle with counter C, one cycle ahead of the DAC word, and the csum clip of index g is held through both cycles of channel sample g + 10. Every report is compared with the generator's, in its cycle (the second cycle of channel sample s + N + 23) and in all five fields, which must then hold until the next report. The generator takes each window's arithmetic from ``tbx_model/crest.py``.
 
-Samples outside every window are random over the whole 20-bit range, so a window that takes one sample too many or too few fails. The land, tracking-landing and clip bits of the generator control are set at random, because the meter must not take them. The windows hold moderate random samples, random samples over the whole 20-bit range, samples on and one step beyond both DAC rails, full-scale samples that all saturate at the DAC, the most negative value everywhere (peak 2^19) and silence, at N = 1,024 to 3,000 and at N = 65,534, whose power exceeds 2^48. The run also has a restart 333 indices into a window and one a single index after a boundary start, which the marker rule allows because it counts from the last commanded start, stops, a start from idle 35 indices after a stop's boundary, a counter load 10 channel samples after a finish, which takes that window's report and the running window, a load to just below the wrap of the timestamp that shortens a channel sample, a load far above 2^32, a reset inside a window, and loads in the cycle after a report (which stands) and in the cycle before one (which is lost). A window that a restart aborts or that a load or the reset cuts must not report, and a window ended by a stop must.
+Samples outside every window are random over the whole 20-bit range, so a window that takes one sample too many or too few fails. The land, tracking-landing and clip bits of the generator control are set at random, because the meter must not take them. The windows hold moderate random samples, random samples over the whole 20-bit range, samples on and one step beyond both DAC rails, full-scale samples that all saturate at the DAC, the most negative value everywhere (peak 2^19) and silence, at N = 1,024 to 3,000 and at N = 65,534, whose power exceeds 2^48. The run also has a restart 333 indices into a window and one a single index after a boundary start, which the marker rule allows because it counts from the last commanded start, stops, a start from idle 35 indices after a stop's boundary, a counter load 10 channel samples after a finish, which takes that window's report and the running window, a load to just below the wrap of the timestamp that shortens a channel sample, a load far above 2^32, a reset inside a window, and loads in the cycle after a report and in its report cycle (where it stands) and in the cycle before one (where it is lost). A window that a restart aborts or that a load or the reset cuts must not report, and a window ended by a stop must.
 
 Front end and analysis bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

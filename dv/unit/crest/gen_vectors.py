@@ -187,12 +187,13 @@ def cycles_of(segment, cycles):
 
 
 def reports_of(segment, cycles, first_cycle):
-    """Reports of the windows closed in the segment that are due before its last cycle."""
+    """Reports of the windows closed in the segment that are due by the cycle after its last, where a load
+    or reset ends it. A report in the load cycle itself stands."""
     reports = []
     for first, length in segment.windows:
         finish = first + length
         due = 2 * (finish + REPORT_LEAD) + 1
-        if due >= cycles:
+        if due > cycles:
             print(f"gen_vectors: window at index {segment.index0 + first} is cut before its report")
             continue
         report = measure_window(segment.yr_re, segment.yr_im, segment.clip, first, length)
@@ -274,6 +275,13 @@ def build(rng):
     due = 2 * (at - 1024 + REPORT_LEAD) + 1
     seg.truncate(at - 1024 + REPORT_LEAD + 1)
     plan.append((seg, due + 1))
+
+    # Load in the cycle of a report, which stands
+    seg = Segment(rng, 0x3000, 3000)
+    at = seg.start(SETTLE_SAMPLES, 1024, "edges")
+    at = seg.stop()
+    due = 2 * (at + REPORT_LEAD) + 1
+    plan.append((seg, due))
 
     # Load in the cycle before a report, which is lost
     seg = Segment(rng, 0x4000, 3000)
