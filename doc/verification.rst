@@ -630,7 +630,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - ``EXCITATION`` written while idle with a ``HEADROOM`` write held through a stop. The mode is held with it and both land at the next start from idle with one new epoch
      -
    * - ``square_track_writes``
-     - ``EXCITATION`` refused with ``TRACK_MODE`` RUN and HOLD and while the return to OFF is pending, and accepted with the loop off, and ``TRACK_MODE`` RUN and HOLD refused while an excitation write is held
+     - ``EXCITATION`` refused with ``TRACK_MODE`` RUN and HOLD and while the return to OFF is pending, and accepted with the loop off, and ``TRACK_MODE`` RUN and HOLD refused while an excitation write is held. ``SEARCH_CONTROL.GO`` is refused with ``TRACK_MODE`` RUN and HOLD and while the return to OFF is pending
      -
    * - ``plan_commits``
      - reset values of the plan registers, commits with PLAN alone, SWAP alone (which keeps the plan), NEW_N with PLAN and all three bits with the plan off, ``PLAN_NEXT_SEED`` written while a change is pending, a second commit refused and ``COMMIT`` with no bit
@@ -639,7 +639,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - a commit with PLAN alone while a tracking change is in flight. It cancels the change, and the plan's landing clears the loop, which then moves the tones again
      -
    * - ``plan_sweep_track_dither``
-     - a plan in force from the first landing through a sweep of two steps with the return and through two tracking passes, each of which stages every tone with its dither
+     - a plan in force from the first landing through a sweep of two steps with the return and through two tracking passes, each of which stages every tone with its dither, and ``SEARCH_CONTROL.GO`` refused during the sweep and with the loop in RUN
      -
    * - ``crest_registers``
      - reads that complete in a report cycle (the previous window's values) and in the next cycle (the new ones), the peak limit, ``CREST_OVERS`` and the sticky OVER bit, writes completing in a report cycle that take effect together with the report (a counter clear reads 1, an OVER clear leaves it set, a sticky maximum clear leaves the report's peak, and a raised limit is not yet compared), the sticky maximum and ``CREST_WINDOWS`` cleared in other cycles, and the counter cleared in the cycle before a report cycle
