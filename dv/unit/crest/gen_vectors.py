@@ -28,8 +28,8 @@ N_MAX = 65534
 # DAC word, and the csum clip of index g is held through both cycles of channel sample g + CSUM_LAG.
 TAP_LAG = SAMPLES_PER_INDEX * 17 - SAMPLES_PER_CYCLE
 CSUM_LAG = 10
-# A window whose finish sits at index f = s + N reports in the second cycle of channel sample
-# f + REPORT_LEAD, one cycle before the registers take it.
+# A window whose finish sits at index f = s + N reports in its report cycle, the second cycle of
+# channel sample f + REPORT_LEAD, at whose end the registers take it.
 REPORT_LEAD = 23
 # A start from idle as soon as a stop's finish has passed the demodulators at D = 28
 START_SPACING = 35
