@@ -350,11 +350,13 @@ class Control:
                         raise ValueError(f"access at cycle {access.cycle} is out of order")
                     self._access(access, done, g)
                     position += 1
-                self.search.tick(cycle)
                 self.pps.step(cycle)
+
+                # End the search at a load ahead of the ranking, so a load in the report cycle stops it
                 for load in self.pps.loads:
                     if load["cycle"] == cycle:
                         self.search.end(cycle, g)
+                self.search.tick(cycle)
         for access in queue[position:]:
             access.mask = 0
             access.reason = "beyond the simulated range"

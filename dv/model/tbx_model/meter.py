@@ -2,7 +2,7 @@
 from dataclasses import dataclass
 
 from . import crest
-from .search import REPORT_LEAD
+from .search import report_cycle
 
 COUNTER_MAX = 0xFFFFFFFF
 OVER = 1
@@ -17,9 +17,9 @@ class Report:
 
 
 def reports(control, yr_re, yr_im, clipped):
-    """Every reported window in report order. A window is reported when it finishes at its boundary, unless a
-    counter load falls after its start and before its report. A window that a load discards at the demodulators
-    can still have been reported."""
+    """Every reported window in report order, each with its report cycle. A window is reported when it finishes
+    at its boundary, unless a counter load falls after its start and before its report cycle. A window that a
+    load discards at the demodulators can still have been reported."""
     pps = control.pps
     found = []
     for window in control.windows:
@@ -28,7 +28,7 @@ def reports(control, yr_re, yr_im, clipped):
         start, length = window.start, window.length
         if 8 * (start + length) > len(yr_re) or start + length > len(clipped):
             continue
-        cycle = pps.cycle_of(start + length + REPORT_LEAD)
+        cycle = report_cycle(pps, start + length)
         first = pps.cycle_of(start)
         if any(first < load["cycle"] < cycle for load in pps.loads):
             continue
@@ -65,7 +65,8 @@ def rank(runs, found):
 
 
 class CrestRegisters:
-    """Meter and search registers as a read completing in a given cycle sees them."""
+    """Meter and search registers as a read completing in a given cycle sees them. The registers take a report
+    at the end of its report cycle, together with any write that completes in that cycle."""
 
     def __init__(self, found, writes, outcomes):
         self.found = sorted(found, key=lambda report: report.cycle)
@@ -80,7 +81,7 @@ class CrestRegisters:
         return last
 
     def _limit(self, cycle):
-        """Peak limit that a report in cycle compares with: the last limit written before that cycle."""
+        """Peak limit that a report in cycle compares with, the last limit written before that cycle."""
         limit = 32767
         for done, name, data in self.writes:
             if name == "CREST_LIMIT" and done < cycle:
@@ -90,10 +91,10 @@ class CrestRegisters:
     def _since(self, names, cycle, test=lambda data: True):
         cleared = self._last_write(names, cycle, test)
         return [report for report in self.found
-                if report.cycle <= cycle and (cleared is None or report.cycle >= cleared)]
+                if report.cycle < cycle and (cleared is None or report.cycle >= cleared)]
 
     def read(self, name, cycle):
-        seen = [report for report in self.found if report.cycle <= cycle]
+        seen = [report for report in self.found if report.cycle < cycle]
         last = seen[-1] if seen else None
         if name in ("CREST_TIME", "CREST_PEAK", "CREST_POWER_LO", "CREST_POWER_HI", "CREST_DAC_SATS",
                     "CREST_CSUM_SATS"):

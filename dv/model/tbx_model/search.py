@@ -10,7 +10,13 @@ SEED_LIMIT = 1 << 32
 NEVER = 1 << 62
 # A candidate is armed once this many window starts have been counted after the landing before it
 CANDIDATE_STARTS = 1
-REPORT_LEAD = 24
+REPORT_LEAD = 23
+
+
+def report_cycle(pps, boundary):
+    """Report cycle of the window that ends at generator index boundary, the second cycle of channel sample
+    boundary + 23."""
+    return pps.cycle_of(boundary + REPORT_LEAD) + 1
 
 
 class SearchRun:
@@ -113,7 +119,8 @@ class Search:
 
     def end(self, cycle, m):
         """STOP, an accepted engine stop or restart, or a counter load. A candidate or best whose pass has
-        started still lands, at the first start at or after the decision index of its pass's completion."""
+        started still lands. One held for its slot is armed in this cycle, one whose pass runs on when it
+        completes."""
         run = self.current
         if run is None or run.ended is not None:
             return
@@ -122,8 +129,9 @@ class Search:
         pending = self.control.pending
         if pending is not None and pending.get("search") is run:
             if pending["decision"] == NEVER:
-                pending["decision"] = self.control.pps.index_of(pending["complete"]) + COMMAND_LEAD
-                self.control.status_changes.append(pending["complete"] // 2)
+                armed = max(pending["complete"], cycle)
+                pending["decision"] = self.control.pps.index_of(armed) + COMMAND_LEAD
+                self.control.status_changes.append(armed // 2)
             return
         self._finish(run, cycle + 1)
 
@@ -161,7 +169,7 @@ class Search:
                 entry["measured"] = len(control.windows)
                 entry["start"] = g
                 entry["time"] = (8 * (g + pps.offset_at(g))) & 0xFFFFFFFF
-                entry["report"] = pps.cycle_of(g + control.n_active + REPORT_LEAD)
+                entry["report"] = report_cycle(pps, g + control.n_active)
                 if number == run.count - 1 and run.ended is None:
                     run.last_report = entry["report"]
 
@@ -177,8 +185,11 @@ class Search:
             pending["decision"] = pps.index_of(armed) + COMMAND_LEAD
             control.status_changes.append(armed // 2)
 
-    # Commit the best at the last report, as a commit with PLAN alone completed in that cycle
+    # Decide the best in the last report cycle
     def tick(self, cycle):
+        """Called after the cycle's accesses, so a STOP that completes in the report cycle stops the ranking. The
+        best's pass starts as a commit with PLAN alone completed in the next cycle, which the pending change made
+        here shows from that cycle on, and an ending request from then on no longer undoes it."""
         run = self.current
         if run is None or run.ended is not None or run.last_report != cycle:
             return
@@ -188,6 +199,6 @@ class Search:
             self._finish(run, cycle + 1)
             return
         control = self.control
-        pending = control.plan_pending(run.plan(best), max(cycle + 1, control.tones))
+        pending = control.plan_pending(run.plan(best), max(cycle + 2, control.tones))
         pending.update({"search": run, "candidate": None, "landed_at": None, "counted": 0})
         control.pending = pending
