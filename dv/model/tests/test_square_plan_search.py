@@ -199,7 +199,7 @@ def test_search_candidates_land_two_windows_apart():
     landings = [entry["landing"] for entry in run.candidates]
     assert landings == [FIRST + 1 * LENGTH, FIRST + 3 * LENGTH, FIRST + 5 * LENGTH, FIRST + 7 * LENGTH]
     assert [entry["start"] for entry in run.candidates] == [landing + LENGTH for landing in landings]
-    assert run.last_report == 2 * (FIRST + 8 * LENGTH + LENGTH + 24)
+    assert run.last_report == 2 * (FIRST + 8 * LENGTH + LENGTH + 23) + 1
     assert run.committed == 1 and run.best_landing == FIRST + 10 * LENGTH
     assert run.until == 2 * run.best_landing and run.outcome == "done"
     assert control.plan_active == Plan(True, 78)
@@ -227,6 +227,73 @@ def test_search_stop_lets_started_candidate_land():
     assert run.candidates[2]["landing"] is None
     assert run.until == 2 * (FIRST + 2 * LENGTH) and run.outcome == "ended"
     assert error_name(control, stop + 2) == "SWEEP_REJECTED"
+
+
+def last_report_cycle():
+    return 2 * (FIRST + 8 * LENGTH + LENGTH + 23) + 1
+
+
+def test_search_stop_in_report_cycle_stops_ranking():
+    print("search: STOP completing in the last report cycle commits nothing and keeps the last candidate")
+    report = last_report_cycle()
+    control = control_run(search_ops(extra=[{"cycle": report - 1, "write": "SEARCH_CONTROL", "data": 2}]),
+                          choices={0: 1})
+    run = control.search.runs[0]
+    assert run.last_report == report and run.ended == report
+    assert run.committed is None and run.best_landing is None
+    assert run.until == report + 1 and run.outcome == "ended"
+    assert control.pending is None and control.plan_active == Plan(True, 80)
+
+
+def test_search_stop_after_report_cycle_keeps_commit():
+    print("search: STOP in the cycle after the last report cycle lets the best land and ends the search there")
+    report = last_report_cycle()
+    control = control_run(search_ops(extra=[{"cycle": report, "write": "SEARCH_CONTROL", "data": 2}]),
+                          choices={0: 1})
+    run = control.search.runs[0]
+    assert run.ended == report + 1 and run.committed == 1
+    assert run.best_landing == FIRST + 10 * LENGTH
+    assert run.until == 2 * run.best_landing and run.outcome == "ended"
+    assert control.plan_active == Plan(True, 78)
+
+
+def test_search_best_pass_starts_after_report_cycle():
+    print("search: the best's change shows as pending from the cycle after the last report cycle")
+    report = last_report_cycle()
+    reads = [{"cycle": report - 2, "read": "STATUS"}, {"cycle": report, "read": "STATUS"}]
+    control = control_run(search_ops(extra=reads), choices={0: 1})
+    pending = 1 << 3
+    assert not by_cycle(control, report - 2).read_data & pending
+    assert by_cycle(control, report).read_data & pending
+    assert control.search.runs[0].best_landing == FIRST + 10 * LENGTH
+
+
+def test_search_held_candidate_armed_by_stop():
+    print("search: a candidate held for its slot is armed by the STOP, so a STOP just before the slot's start "
+          "moves its landing one window on")
+    slot = FIRST + 2 * LENGTH
+    landings = {}
+    for lead in (2, 10):
+        stop = 2 * (slot - lead)
+        control = control_run(search_ops(extra=[{"cycle": stop - 1, "write": "SEARCH_CONTROL", "data": 2}]),
+                              windows=8)
+        run = control.search.runs[0]
+        assert run.ended == stop
+        landings[lead] = run.candidates[1]["landing"]
+        assert run.candidates[2]["landing"] is None and run.outcome == "ended"
+        assert run.until == 2 * landings[lead]
+    assert landings == {2: slot + LENGTH, 10: slot}
+
+
+def test_search_held_candidate_lands_at_restart():
+    print("search: a restart just before the slot's start lands the held candidate at the restart's own start")
+    slot = FIRST + 2 * LENGTH
+    restart = 2 * (slot - 2)
+    control = control_run(search_ops(extra=[{"cycle": restart - 1, "write": "CONTROL", "data": 1}]), windows=8)
+    run = control.search.runs[0]
+    assert run.ended == restart
+    assert run.candidates[1]["landing"] == slot + 2
+    assert control.landings[2] == slot + 2 and run.outcome == "ended"
 
 
 def test_search_rejects_while_running():
@@ -273,28 +340,57 @@ def test_ranking_ties_keep_earlier_candidate():
     assert [rank_key(result) for result in results] == [(0, 300), (0, 200), (0, 200), (1, 100)]
     assert outcome["best"] == 1 and outcome["last"] == 400
 
+    # End the search in the last report cycle, then in the cycle after it
+    Run.ended = 400
+    outcome = rank([Run()], found)[0]
+    assert len(outcome["ranked"]) == 3 and outcome["best"] is None and outcome["last"] is None
+    Run.ended = 401
+    assert rank([Run()], found)[0]["best"] == 1
+
 
 def test_meter_registers_in_the_cycle_of_a_report():
-    print("meter: clears, the sticky peak, the limit and OVER against reports in the same cycle")
+    print("meter: reads, clears, the sticky peak, the limit and OVER in a report cycle and in the cycle after it")
 
     def result(peak):
         return measure_window(np.array([peak] * 8), np.zeros(8, dtype=np.int64), np.zeros(1, dtype=bool), 0, 1)
 
     found = [Report(None, 100, 8, result(40000)), Report(None, 200, 16, result(300)),
-             Report(None, 300, 24, result(50000))]
+             Report(None, 300, 24, result(50000)), Report(None, 400, 32, result(40000))]
     writes = [(100, "CREST_WINDOWS", 0), (100, "CREST_MAX_PEAK", 0), (200, "CREST_MAX_PEAK", 0),
-              (250, "CREST_STATUS", 1), (300, "CREST_LIMIT", 60000), (300, "CREST_OVERS", 0)]
+              (251, "CREST_STATUS", 1), (300, "CREST_LIMIT", 60000), (300, "CREST_OVERS", 0),
+              (400, "CREST_STATUS", 1), (401, "CREST_WINDOWS", 0), (401, "CREST_MAX_PEAK", 0)]
     registers = CrestRegisters(found, writes, [])
-    assert registers.read("CREST_PEAK", 99) == 0 and registers.read("CREST_PEAK", 100) == 40000
-    assert registers.read("CREST_TIME", 299) == 16 and registers.read("CREST_TIME", 300) == 24
-    assert registers.read("CREST_WINDOWS", 101) == 1 and registers.read("CREST_WINDOWS", 301) == 3
-    assert registers.read("CREST_MAX_PEAK", 101) == 40000 and registers.read("CREST_MAX_PEAK", 201) == 300
-    assert registers.read("CREST_STATUS", 201) == 1 and registers.read("CREST_STATUS", 251) == 0
-    assert registers.read("CREST_STATUS", 301) == 1
-    assert registers.read("CREST_OVERS", 301) == 1
+
+    # Check reads in and after a report cycle
+    assert registers.read("CREST_PEAK", 100) == 0 and registers.read("CREST_PEAK", 101) == 40000
+    assert registers.read("CREST_TIME", 300) == 16 and registers.read("CREST_TIME", 301) == 24
     assert registers.read("CREST_POWER_LO", 301) == (8 * 32767 ** 2) & 0xFFFFFFFF
     assert registers.read("CREST_POWER_HI", 301) == (8 * 32767 ** 2) >> 32
     assert registers.read("CREST_DAC_SATS", 301) == 8 and registers.read("CREST_CSUM_SATS", 301) == 0
+
+    # Check writes in a report cycle take effect with the report
+    assert registers.read("CREST_WINDOWS", 101) == 1 and registers.read("CREST_MAX_PEAK", 101) == 40000
+    assert registers.read("CREST_MAX_PEAK", 201) == 300
+    assert registers.read("CREST_STATUS", 201) == 1 and registers.read("CREST_STATUS", 252) == 0
+    assert registers.read("CREST_STATUS", 301) == 1 and registers.read("CREST_OVERS", 301) == 1
+    assert registers.read("CREST_STATUS", 401) == 0 and registers.read("CREST_OVERS", 401) == 1
+
+    # Check writes in the cycle after a report cycle come after it
+    assert registers.read("CREST_WINDOWS", 401) == 4 and registers.read("CREST_WINDOWS", 402) == 0
+    assert registers.read("CREST_MAX_PEAK", 401) == 50000 and registers.read("CREST_MAX_PEAK", 402) == 0
+
+
+def test_limit_written_in_report_cycle_is_not_yet_in_force():
+    print("meter: a limit written in a report cycle is compared from the next report on")
+
+    def result(peak):
+        return measure_window(np.array([peak] * 8), np.zeros(8, dtype=np.int64), np.zeros(1, dtype=bool), 0, 1)
+
+    found = [Report(None, 100, 8, result(726)), Report(None, 200, 16, result(726))]
+    for written, overs in ((100, 1), (99, 0), (101, 1)):
+        registers = CrestRegisters(found, [(50, "CREST_LIMIT", 100), (written, "CREST_LIMIT", 0xFFFFF)], [])
+        assert registers.read("CREST_OVERS", 201) == overs, written
+        assert registers.read("CREST_STATUS", 201) == int(overs > 0), written
 
 
 def test_block_search_commits_the_lowest_peak():
