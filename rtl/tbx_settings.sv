@@ -33,6 +33,7 @@ module tbx_settings
   localparam int unsigned FE_SLOTS = 2;
 
   logic                        write;
+  logic                        fe_write;
   logic                        held;
   logic                        pending;
   logic    [HEADROOM_BITS-1:0] headroom_written;
@@ -63,6 +64,11 @@ module tbx_settings
   assign write = req.write_headroom || req.write_control || req.write_gain || req.write_phase
       || req.write_track || req.write_capture || req.write_excite;
   assign held  = (req.state != SEQ_IDLE) || pending;
+
+  // Let only a front-end write reload the front end while idle
+  // Every setting is in force then, so any other write would load the same value. Keeping the
+  // other pages' writes out takes their rejection logic off the front-end slots.
+  assign fe_write = req.write_control || req.write_gain || req.write_phase;
 
   always_comb begin
     headroom_next = headroom_written;
@@ -194,7 +200,7 @@ module tbx_settings
         fe_left[0]  <= req.delay - FE_LEAD;
         fe_armed[0] <= 1'b1;
       end
-    end else if (write && !held) begin
+    end else if (fe_write && !held) begin
       fe_apply <= fe_next;
     end else if (fe_take) begin
       fe_apply    <= fe_slot[0];
@@ -277,6 +283,11 @@ module tbx_settings
   assert property (@(posedge clk) disable iff (checks_off)
       !req.cs_first |-> $stable(excite_sample))
   else $error("tbx_settings: excitation mode changed inside a channel sample");
+
+  a_idle_in_force :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (!held && fe_armed == '0) |-> fe_apply == fe_written)
+  else $error("tbx_settings: front end idle with a setting not in force");
 
   a_delay_legal :
   assert property (@(posedge clk) disable iff (checks_off) req.landed |-> req.delay > FE_LEAD)
