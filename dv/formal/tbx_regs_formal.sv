@@ -126,6 +126,15 @@ module tbx_regs_formal
 `endif
   end
 
+  // Keep the loop and the search apart, as the register rules do
+  // GO is refused while the loop is on, and TRACK_MODE while a search runs, so the loop asks for
+  // no pass from GO to the end of the search and has no change in flight at GO.
+  always_comb begin
+    assume (!track_status.request || !(dut.change_rsp.search.running
+        || dut.u_change.search_req.go));
+    assume (!dut.u_change.search_req.go || !dut.u_change.track_pending);
+  end
+
   // Answer the capture region as the capture unit does, at most CAPTURE_LIMIT cycles into the access
   always_comb begin
     assume (!capture_status.region_done || capture_ctl.region_access);
