@@ -74,6 +74,12 @@ module tb_regs_env
   localparam logic [15:0] CAPTURE_COINCIDENCE = 16'h290;
   localparam logic [15:0] CAPTURE_COUNTER_BASE = 16'h2A0;
   localparam logic [15:0] CAPTURE_REGION_BASE = 16'h4000;
+  localparam logic [15:0] EXCITATION = 16'h300;
+  localparam logic [15:0] EXCITATION_STATUS = 16'h304;
+  localparam logic [15:0] PLAN_NEXT = 16'h308;
+  localparam logic [15:0] PLAN_NEXT_SEED = 16'h30C;
+  localparam logic [15:0] PLAN_ACTIVE = 16'h310;
+  localparam logic [15:0] PLAN_ACTIVE_SEED = 16'h314;
   localparam logic [15:0] REGION_BASE = 16'hC000;
   localparam logic [15:0] TABLE_BASE = 16'h8000;
   localparam int unsigned COUNTERS = 7;
@@ -107,6 +113,8 @@ module tb_regs_env
   localparam logic [31:0] IN_FLIGHT = 32'h2;
   localparam logic [31:0] RETURN_PENDING = 32'h4;
   localparam logic [31:0] TRACK_PASS = 32'h8;
+  localparam logic [31:0] SQUARE = 32'h1;
+  localparam logic [31:0] EXCITE_HELD = 32'h2;
   localparam longint TRACK_PIPE_TAIL = PIPE_TAIL + 1;
   localparam longint REGION_WAIT_LIMIT = 3 * TONES / 2 + 32;
   localparam logic [31:0] SWEEP_RUNNING = 32'h1_0000;
@@ -229,6 +237,10 @@ module tb_regs_env
   capture_tag_t                   capture_at_start[longint];
   capture_tag_t                   capture_before;
   longint                         capture_changed_at[$];
+  excite_e                        excite_before;
+  longint                         excite_changed_at[$];
+  bit                             plan_enable;
+  logic                    [31:0] plan_seed;
 
   // Test model
   entry_t                         table_model  [    2] [TONES];
@@ -400,6 +412,12 @@ module tb_regs_env
       end
       capture_before = time_rsp.capture;
 
+      if (tone_cfg.excite != excite_before) begin
+        excite_changed_at.push_back(cyc);
+        check(tick.cs_first, "excitation mode changed in the second cycle of a channel sample");
+      end
+      excite_before = tone_cfg.excite;
+
       if (tick.cs_first) begin
         fe_seen[cyc/2] = fe_cfg;
       end else begin
@@ -415,6 +433,7 @@ module tb_regs_env
       push_due       = 1'b0;
       run_before     = 1'b0;
       capture_before = '0;
+      excite_before  = EXCITE_SINE;
     end
   end
 
@@ -818,6 +837,9 @@ module tb_regs_env
     capture_latency = 1;
     capture_at_start.delete();
     capture_changed_at.delete();
+    excite_changed_at.delete();
+    plan_enable = 1'b0;
+    plan_seed = 32'd1;
     capture_status.triggers = '0;
     capture_status.truncated = '0;
     capture_status.aborted = '0;
@@ -914,6 +936,21 @@ module tb_regs_env
     events = '0;
   endtask
 
+  // Offset of a tone with the dither of the plan in the test model
+  function automatic int planned_offset(input int offset, input int tone);
+    logic [31:0] state;
+    if (!plan_enable) begin
+      return offset;
+    end
+    state = plan_seed;
+    for (int step_index = 0; step_index <= tone; step_index++) begin
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+    end
+    return (offset + int'(state[31:16])) % 65536;
+  endfunction
+
   // Staging checks
   task automatic check_staging(input string step, input longint commit_cycle, input int bank,
                                input int n);
@@ -937,7 +974,7 @@ module tb_regs_env
       check_value($sformatf("%s: wr of tone %0d (w %0d, N %0d)", step, index, entry.w, n),
                   writes[index].wr, split_r(entry.w, n));
       check_value($sformatf("%s: offset of tone %0d", step, index), writes[index].offset,
-                  entry.offset);
+                  planned_offset(entry.offset, index));
       check_value($sformatf("%s: amplitude of tone %0d", step, index), writes[index].amp,
                   entry.amp);
       check_value($sformatf("%s: enable of tone %0d", step, index), writes[index].enable,
@@ -956,7 +993,8 @@ module tb_regs_env
       entry_t entry;
       entry = table_model[bank][tone];
       check(active[tone].wq == split_q(entry.w, n) && active[tone].wr == split_r(entry.w, n
-            ) && active[tone].offset == entry.offset && active[tone].amp == entry.amp &&
+            ) && active[tone].offset == planned_offset(entry.offset, tone)
+            && active[tone].amp == entry.amp &&
                 active[tone].enable == entry.enable,
             $sformatf("%s: lane parameters of tone %0d", step, tone));
     end
@@ -1645,7 +1683,7 @@ module tb_regs_env
       check_value($sformatf("%s: wr of tone %0d (w %0d, offset %0d)", step, index, entry.w,
                             offset), writes[index].wr, split_r(word, n));
       check_value($sformatf("%s: offset of tone %0d", step, index), writes[index].offset,
-                  entry.offset);
+                  planned_offset(entry.offset, index));
       check(writes[index].cycle + LANES_LEAD <= ready_cycle, "staging write too late");
     end
     writes.delete();
@@ -1659,8 +1697,8 @@ module tb_regs_env
       entry = table_model[bank][tone];
       word  = swept_word(entry.w, offset, n);
       check(active[tone].wq == split_q(word, n) && active[tone].wr == split_r(word, n)
-              && active[tone].offset == entry.offset && active[tone].amp == entry.amp
-              && active[tone].enable == entry.enable,
+              && active[tone].offset == planned_offset(entry.offset, tone)
+              && active[tone].amp == entry.amp && active[tone].enable == entry.enable,
             $sformatf("%s: lane parameters of tone %0d", step, tone));
     end
   endtask
@@ -2242,7 +2280,7 @@ module tb_regs_env
       check_value($sformatf("%s: wr of tone %0d (w %0d, offset %0d)", step, index, entry.w,
                             decided[index]), writes[index].wr, split_r(word, n));
       check_value($sformatf("%s: offset of tone %0d", step, index), writes[index].offset,
-                  entry.offset);
+                  planned_offset(entry.offset, index));
       check(writes[index].cycle + LANES_LEAD <= ready_cycle, "staging write too late");
     end
     check_value($sformatf("%s: cycles of the pass marked as tracking", step), track_pass_cycles,
@@ -2261,8 +2299,8 @@ module tb_regs_env
       entry = table_model[bank][tone];
       word  = swept_word(entry.w, longint'(decided[tone]), n);
       check(active[tone].wq == split_q(word, n) && active[tone].wr == split_r(word, n)
-              && active[tone].offset == entry.offset && active[tone].amp == entry.amp
-              && active[tone].enable == entry.enable,
+              && active[tone].offset == planned_offset(entry.offset, tone)
+              && active[tone].amp == entry.amp && active[tone].enable == entry.enable,
             $sformatf("%s: tracked lane parameters of tone %0d", step, tone));
     end
   endtask
@@ -3131,6 +3169,147 @@ module tb_regs_env
     check_marks("capture setting");
   endtask
 
+  // Excitation mode as a held setting, and the phase plan through commits
+  task automatic test_excitation_plan();
+    logic [31:0] rdata;
+    bit error;
+    longint done_cycle;
+    longint commit_cycle;
+    longint first;
+    longint landing;
+    longint boundary;
+    longint index;
+    logic [31:0] seed;
+    $display("tb_regs %s: excitation mode and phase plan", name);
+    reset_plain();
+    read_expect(EXCITATION, 0);
+    read_expect(EXCITATION_STATUS, 0);
+    read_expect(PLAN_NEXT, 0);
+    read_expect(PLAN_NEXT_SEED, 1);
+    read_expect(PLAN_ACTIVE, 0);
+    read_expect(PLAN_ACTIVE_SEED, 1);
+    check(tone_cfg.excite == EXCITE_SINE, "excitation mode after reset");
+
+    // Apply a write at once while idle, from the next index in either cycle
+    index = cyc / 2 + 8;
+    write_at(2 * index, EXCITATION, SQUARE, error);
+    check(!error, "excitation write in the first cycle while idle");
+    read_expect(EXCITATION, SQUARE);
+    read_expect(EXCITATION_STATUS, SQUARE);
+    read(STATUS, rdata);
+    check(!rdata[9], "settings pending after an idle excitation write");
+    check_value("excitation changes after a write in the first cycle", excite_changed_at.size(), 1);
+    check_value("excitation change after a write in the first cycle", excite_changed_at[0],
+                2 * (index + 1));
+    excite_changed_at.delete();
+    index = cyc / 2 + 8;
+    write_at(2 * index + 1, EXCITATION, 0, error);
+    check(!error, "excitation write in the second cycle while idle");
+    read_expect(EXCITATION_STATUS, 0);
+    check_value("excitation changes after a write in the second cycle", excite_changed_at.size(),
+                1);
+    check_value("excitation change after a write in the second cycle", excite_changed_at[0],
+                2 * (index + 1));
+    excite_changed_at.delete();
+    write_ok(EXCITATION, SQUARE);
+    start_windows("excitation setup", first);
+    check(tone_cfg.excite == EXCITE_SQUARE, "excitation mode at the first start");
+    excite_changed_at.delete();
+
+    // Hold a write while running, refuse the loop meanwhile, and land it at a start
+    apb(1'b1, EXCITATION, 0, 4'hF, rdata, error, done_cycle);
+    check(!error, "excitation write while running");
+    landing = start_from(first, 1024, done_cycle / 2 + 4);
+    read(STATUS, rdata);
+    check(rdata[9], "settings pending after an excitation write while running");
+    read_expect(EXCITATION, 0);
+    read_expect(EXCITATION_STATUS, SQUARE | EXCITE_HELD);
+    expect_reject(1'b1, TRACK_MODE, RUN, 4'hF, E_SWEEP);
+    expect_reject(1'b1, TRACK_MODE, HOLD, 4'hF, E_SWEEP);
+    write_ok(TRACK_MODE, 0);
+    check(tone_cfg.excite == EXCITE_SQUARE, "held excitation mode kept from the lanes");
+    wait_index(landing + 1);
+    check_value("excitation changes at the landing", excite_changed_at.size(), 1);
+    check_value("excitation change at the landing start", excite_changed_at[0], 2 * landing);
+    excite_changed_at.delete();
+    check_value("settings landed", settled_at.size(), 1);
+    check_value("settings landing cycle", settled_at[0], 2 * landing - 1);
+    settled_at.delete();
+    read_expect(EXCITATION_STATUS, 0);
+    read(STATUS, rdata);
+    check(!rdata[9], "settings pending after the excitation landing");
+    void'(expect_boundaries(first, 1024, landing));
+    expect_mark(landing, 1, 1, 0, 0, 1, 1024);
+
+    // Hold a write in the first cycle of a start for the next start
+    boundary = landing + 1024;
+    write_at(2 * boundary, EXCITATION, SQUARE, error);
+    check(!error, "excitation write in the first cycle of a start");
+    read_expect(EXCITATION_STATUS, EXCITE_HELD);
+    wait_index(boundary + 1024 + 1);
+    check_value("excitation changes at the next start", excite_changed_at.size(), 1);
+    check_value("excitation change at the next start", excite_changed_at[0],
+                2 * (boundary + 1024));
+    excite_changed_at.delete();
+    check_value("settings landing at the next start", settled_at[0], 2 * (boundary + 1024) - 1);
+    settled_at.delete();
+    read_expect(EXCITATION_STATUS, SQUARE);
+    expect_mark(boundary, 1, 1, 0, 0, 0, 1024);
+    expect_mark(boundary + 1024, 1, 1, 0, 0, 1, 1024);
+    first = boundary + 1024;
+    check_marks("excitation setting");
+
+    // Commit a plan alone, which restages the active bank at N_ACTIVE with the dither
+    seed = 32'h9E37_79B9;
+    expect_reject(1'b1, PLAN_NEXT_SEED, 0, 4'hF, E_VALUE);
+    write_ok(PLAN_NEXT, 1);
+    write_ok(PLAN_NEXT_SEED, seed);
+    read_expect(PLAN_NEXT, 1);
+    read_expect(PLAN_NEXT_SEED, seed);
+    boundary = boundary_ahead(first, 1024, 0);
+    commit_cycle = 2 * (boundary - 4) - TONES - PIPE_TAIL - 1;
+    write_at(commit_cycle, COMMIT, PLAN, error);
+    check(!error, "commit with PLAN alone");
+    read(STATUS, rdata);
+    check(rdata[3] && !rdata[7] && !rdata[8], "plan commit pending with neither swap nor new N");
+    read_expect(N_PENDING, 1024);
+    read_expect(PLAN_ACTIVE, 0);
+    plan_enable = 1'b1;
+    plan_seed = seed;
+    check_staging("plan commit", commit_cycle, 1, 1024);
+    void'(expect_boundaries(first, 1024, boundary));
+    expect_mark(boundary, 1, 1, 0, 1, 1, 1024);
+    first = boundary;
+    wait_index(first + 1);
+    check_marks("plan commit");
+    check_lanes("plan landing", 1, 1024);
+    read_expect(PLAN_ACTIVE, 1);
+    read_expect(PLAN_ACTIVE_SEED, seed);
+    read(STATUS, rdata);
+    check(!rdata[3], "change pending after the plan landing");
+
+    // Keep the plan in force through a commit without PLAN
+    write_ok(PLAN_NEXT, 0);
+    write_ok(N_NEXT, 1040);
+    boundary = boundary_ahead(first, 1024, 0);
+    commit_cycle = 2 * (boundary - 4) - TONES - PIPE_TAIL - 1;
+    write_at(commit_cycle, COMMIT, NEW_N, error);
+    check(!error, "commit with NEW_N under a plan");
+    check_staging("commit under a plan", commit_cycle, 1, 1040);
+    void'(expect_boundaries(first, 1024, boundary));
+    expect_mark(boundary, 1, 1, 0, 1, 1, 1040);
+    first = boundary;
+    wait_index(first + 1);
+    check_marks("commit under a plan");
+    check_lanes("landing under a plan", 1, 1040);
+    read_expect(PLAN_ACTIVE, 1);
+    read_expect(PLAN_ACTIVE_SEED, seed);
+
+    // Accept the loop again once no excitation write is held
+    write_ok(TRACK_MODE, RUN);
+    write_ok(TRACK_MODE, 0);
+  endtask
+
   initial begin
     name = (TONES > 64) ? "product" : "small";
     done = 1'b0;
@@ -3159,6 +3338,7 @@ module tb_regs_env
     test_track_loop();
     test_capture_page();
     test_capture_setting();
+    test_excitation_plan();
 
     $display("tb_regs %s: done", name);
     done = 1'b1;
