@@ -296,6 +296,51 @@ def test_search_held_candidate_lands_at_restart():
     assert control.landings[2] == slot + 2 and run.outcome == "ended"
 
 
+def load_case(pulse):
+    pps = [{"cycle": 14, "write": "PPS_WIDTH", "data": 8},
+           {"cycle": 16, "write": "PPS_PERIOD", "data": 40000},
+           {"cycle": 18, "write": "PPS_TOLERANCE", "data": 400},
+           {"cycle": 20, "write": "PPS_LOAD_LO", "data": 0x100000},
+           {"cycle": 24, "write": "PPS_CONFIG", "data": 0x301},
+           {"cycle": 5000, "write": "PPS_CONTROL", "data": 1}]
+    tone_set = {"kind": "fixed", "words": WORDS, "bank": 1, "amp": 2, "random_phase": False}
+    return prepare_case({"tones": 64, "cycles": 1300 + 2 * LENGTH * 10, "ops": search_ops(count=2, extra=pps),
+                         "tone_set": tone_set, "pps": {"pulses": [{"cycle": pulse, "width": 8}]}})
+
+
+def test_search_load_in_report_cycle_stops_ranking():
+    print("search: a counter load in the last report cycle stops the ranking, one in the next cycle lets the best land")
+    report = 2 * (FIRST + 5 * LENGTH + 23) + 1
+
+    # Load in the report cycle
+    case = load_case(report - 12)
+    control = Control(64, (case["cycles"] + 1) // 2 + 64, case["accesses"], case["pps"], search_choices={0: 0}).run()
+    run = control.search.runs[0]
+    assert [load["cycle"] for load in control.pps.loads] == [report]
+    assert run.last_report == report and run.ended == report
+    assert run.committed is None and run.best_landing is None and run.outcome == "ended"
+    assert control.plan_active == Plan(True, 78)
+
+    # Load in the cycle after it
+    case = load_case(report - 11)
+    control = Control(64, (case["cycles"] + 1) // 2 + 64, case["accesses"], case["pps"], search_choices={0: 0}).run()
+    run = control.search.runs[0]
+    assert run.ended == report + 1 and run.committed == 0 and run.outcome == "ended"
+    first = control.pps.loads[0]["first"]
+    assert run.best_landing == control.landings[-1] == first + 64
+    assert control.plan_active == Plan(True, 77)
+
+
+def test_block_report_in_load_cycle_stands_unranked():
+    print("meter: a window whose report cycle is the load cycle is reported, and the search does not rank it")
+    report = 2 * (FIRST + 5 * LENGTH + 23) + 1
+    case = load_case(report - 12)
+    model = BlockModel(64, case["cycles"], case["accesses"], case["converter"], progress=None, pps=case["pps"]).run()
+    assert report in [found.cycle for found in model.crest_reports]
+    outcome = model.search_outcomes[0]
+    assert [number for number, _ in outcome["ranked"]] == [0] and outcome["best"] is None
+
+
 def test_search_rejects_while_running():
     print("search: COMMIT, GO, TRACK_MODE and EXCITATION are rejected while the search runs")
     ops = search_ops(extra=[{"cycle": 3010, "write": "COMMIT", "data": 4},
