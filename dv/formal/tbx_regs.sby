@@ -3,7 +3,7 @@
 [tasks]
 handshake: default
 rejected: default
-# Wait bound at 16 tones, with the outputs that no table access waits for cut
+# Wait bound at 16 tones, with the outputs that no table access waits for and the search's ranking cut
 wait: cut default
 # Wait limit one cycle short, which must fail
 wait_tight: cut
@@ -33,7 +33,7 @@ wait_tight: read_slang -D SYNTHESIS -D CHECK_WAIT -G TONES=16 -G WAIT_LIMIT=30 t
 protocol: read_slang -D SYNTHESIS -D CHECK_PROTOCOL -G TONES=16 tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_step_arm.sv tbx_sweep.sv tbx_search.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_change.sv tbx_main_regs.sv tbx_track_regs.sv tbx_capture_regs.sv tbx_crest_regs.sv tbx_regs.sv tbx_change_follower.sv tbx_regs_formal.sv --top tbx_regs_formal
 pass: read_slang -D SYNTHESIS -D CHECK_PROTOCOL -D CHECK_PASS_TIME -G TONES=8 tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_step_arm.sv tbx_sweep.sv tbx_search.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_change.sv tbx_main_regs.sv tbx_track_regs.sv tbx_capture_regs.sv tbx_crest_regs.sv tbx_regs.sv tbx_change_follower.sv tbx_regs_formal.sv --top tbx_regs_formal
 rejected: read_slang -D SYNTHESIS -D CHECK_REJECTED tbx_pkg.sv tbx_ram_sp.sv tbx_stage.sv tbx_step_arm.sv tbx_sweep.sv tbx_search.sv tbx_settings.sv tbx_mon_regs.sv tbx_pps_regs.sv tbx_counters.sv tbx_table.sv tbx_change.sv tbx_main_regs.sv tbx_track_regs.sv tbx_capture_regs.sv tbx_crest_regs.sv tbx_regs.sv tbx_change_follower.sv tbx_regs_formal.sv --top tbx_regs_formal
-cut: cutpoint w:dut.u_main.counter_value w:dut.mon_page_rsp w:dut.pps_page_rsp w:dut.u_change.settings_rsp w:dut.track_page_rsp w:dut.capture_page_rsp w:dut.crest_page_rsp w:dut.u_change.plan_stage
+cut: cutpoint w:dut.u_main.counter_value w:dut.mon_page_rsp w:dut.pps_page_rsp w:dut.u_change.settings_rsp w:dut.track_page_rsp w:dut.capture_page_rsp w:dut.crest_page_rsp w:dut.u_change.plan_stage w:dut.u_change.u_search.report_better
 prep -top tbx_regs_formal
 
 [files]
