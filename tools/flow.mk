@@ -16,7 +16,7 @@ EQUIV_TOOL := eqcheck
 
 # Units of tbx_top, laid out one by one at 64 tones
 PNR_UNITS ?= tbx_reset_sync tbx_qmon tbx_time tbx_csum tbx_adcfe tbx_regs tbx_pkt \
-             tbx_tone tbx_demod tbx_track tbx_pulse tbx_event tbx_anly tbx_synth
+             tbx_tone tbx_demod tbx_track tbx_pulse tbx_event tbx_anly tbx_synth tbx_crest
 PNR_JOBS ?= 2
 PNR_NETLIST := $(abspath $(SYNTH_DIR)/small/tbx_top.v)
 
