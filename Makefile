@@ -138,8 +138,11 @@ build-unit-%: build-design
 build-case-%: build-design
 	$(SIM_LINT) -f $(SMALL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top
 
+build-product-case-%: build-design
+	$(SIM_LINT) +define+TBX_TONES=1024 -f $(RTL_F) -f $(MACROS_F) -f $(TB_F) --top tb_top
+
 # Every 64-tone case of a feature, for a mutant row that needs several cases
-CASE_GROUPS := monitor pps sweep settings
+CASE_GROUPS := monitor pps sweep settings square plan crest search
 
 define case_group
 cases-$(1): $(addprefix case-,$(filter $(1)_%,$(TOP_CASES)))

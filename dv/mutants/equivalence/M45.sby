@@ -1,5 +1,5 @@
-# Sweep sequencer and its mutant side by side, outputs compared by induction over an invariant
-# that holds every register equal but the mutated flag
+# Step arming and its mutant side by side, outputs compared by induction from the first GO after
+# reset, since the sweep and search sequencers read them only while running
 
 [options]
 mode prove
@@ -9,12 +9,12 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D TBX_SMALL tbx_pkg.sv gold_sweep.sv gate_sweep.sv M45_miter.sv --top tbx_sweep_miter
-prep -top tbx_sweep_miter
+read_slang tbx_pkg.sv gold_arm.sv gate_arm.sv M45_miter.sv --top tbx_step_arm_miter
+prep -top tbx_step_arm_miter
 async2sync
 
 [files]
 tbx_pkg.sv gold/rtl/tbx_pkg.sv
-gold_sweep.sv gold/rtl/tbx_sweep.sv
-gate_sweep.sv gate/rtl/tbx_sweep.sv
+gold_arm.sv gold/rtl/tbx_step_arm.sv
+gate_arm.sv gate/rtl/tbx_step_arm.sv
 M45_miter.sv
