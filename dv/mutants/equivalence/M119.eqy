@@ -10,7 +10,7 @@ input logic clk,
 input logic rst_n,
 input page_req_t req,
 output page_rsp_t rsp,
-input logic [5:0] status_bits,
+input logic [125:0] status_bits,
 input time_rsp_t time_rsp,
 input track_status_t track_status,
 output track_mode_e mode,
@@ -24,6 +24,8 @@ logic track_written;
 logic off_pending;
 logic track_pass;
 logic loop_on;
+logic excite_held;
+search_rsp_t search;
 } status_t;
 typedef struct packed {
 logic write_return;
@@ -49,7 +51,7 @@ input logic clk,
 input logic rst_n,
 input page_req_t req,
 output page_rsp_t rsp,
-input logic [5:0] status_bits,
+input logic [125:0] status_bits,
 input time_rsp_t time_rsp,
 input track_status_t track_status,
 output track_mode_e mode,
@@ -63,6 +65,8 @@ logic track_written;
 logic off_pending;
 logic track_pass;
 logic loop_on;
+logic excite_held;
+search_rsp_t search;
 } status_t;
 typedef struct packed {
 logic write_return;

@@ -16,6 +16,7 @@ logic [WINDOW_BITS-1:0] offset;
 logic track;
 logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
 logic [ENTRY_BITS-1:0] rdata;
+plan_t plan;
 } stage_req_t;
 typedef struct packed {
 logic read;
@@ -69,6 +70,7 @@ logic [WINDOW_BITS-1:0] offset;
 logic track;
 logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
 logic [ENTRY_BITS-1:0] rdata;
+plan_t plan;
 } stage_req_t;
 typedef struct packed {
 logic read;
