@@ -31,6 +31,7 @@ module tbx_stage_track_miter
     logic                                track;
     logic signed [TRACK_OFFSET_BITS-1:0] pass_offset;
     logic        [ENTRY_BITS-1:0]        rdata;
+    plan_t                               plan;
   } stage_req_t;
 
   typedef struct packed {

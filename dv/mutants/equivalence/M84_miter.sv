@@ -106,6 +106,7 @@ module tbx_tone_run_miter
         && gold.g_group[group].start_q == gate.g_group[group].start_q
         && gold.g_group[group].land_q == gate.g_group[group].land_q
         && gold.g_group[group].land_late_q == gate.g_group[group].land_late_q
+        && gold.g_group[group].excite_q == gate.g_group[group].excite_q
         && (gold.g_group[group].run_q == gate.g_group[group].run_q || fresh == 2'd0)
         && gold.g_group[group].stage_valid == gate.g_group[group].stage_valid
         && gold.g_group[group].n_q == gate.g_group[group].n_q
@@ -117,7 +118,9 @@ module tbx_tone_run_miter
 `define LANE_SAME(name) \
     (gold.g_group[group].g_lane[slot].u_lane.name == gate.g_group[group].g_lane[slot].u_lane.name)
       assign lane_same[group][slot] = `LANE_SAME(first_q) && `LANE_SAME(start_q)
-          && `LANE_SAME(land_q) && `LANE_SAME(land_late_q)
+          && `LANE_SAME(land_q) && `LANE_SAME(land_late_q) && `LANE_SAME(excite_q)
+          && `LANE_SAME(square_q[0]) && `LANE_SAME(square_q[1]) && `LANE_SAME(square_q[2])
+          && `LANE_SAME(square_q[3]) && `LANE_SAME(square_q[4])
           && (`LANE_SAME(run_q) || fresh == 2'd1)
           && `LANE_SAME(staged[0]) && `LANE_SAME(staged[1])
           && `LANE_SAME(active[0]) && `LANE_SAME(active[1])
