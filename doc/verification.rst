@@ -1780,6 +1780,29 @@ The proofs were run with ``scripts/prove_mutant.py``, the script that ``make mut
 
 M105 is not proved on the final RTL. It was proved on ``65f3ee6`` in 1,037 s, with the register file from before the timing fix of its read path. On ``91e5e24`` the configuration left one partition (``apb_rsp``) unproved in 929 s, and with the unit selects, read selects and access phase flops unmatched (commit ``003e0b8``, the table's row) 37 partitions unproved in 893 s, so ``make mutant-proofs`` fails on M105 until its configuration follows the new register file. The other 30 proofs passed, and none ended undecided or past its limit. The longest were M52 (30 minutes on ``1c99d3c``, 19 on ``1c743be``), M227 (28 and 16), M228 (27), M84 (23) and M85 (22), all but the reruns under the heavier load.
 
+Faults of square-wave excitation and crest-factor control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lines added or changed since release 1.2 (``--since bb28a66``) were drawn file group by file group, each with the test that checks it, seed 1221:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --since bb28a66 --seed 1221 --count 6 crest=unit-crest:rtl/tbx_crest.sv
+   python3 scripts/draw_mutants.py --since bb28a66 --seed 1221 --count 6 search=cases-search:rtl/tbx_search.sv,rtl/tbx_step_arm.sv
+   python3 scripts/draw_mutants.py --since bb28a66 --seed 1221 --count 6 crestregs=cases-crest:rtl/tbx_crest_regs.sv
+   python3 scripts/draw_mutants.py --since bb28a66 --seed 1221 --count 4 lane=unit-tone:rtl/tbx_tone_lane.sv,rtl/tbx_tone.sv
+   python3 scripts/draw_mutants.py --since bb28a66 --seed 1221 --count 4 stage=unit-tone:rtl/tbx_stage.sv,rtl/tbx_table.sv
+   python3 scripts/draw_mutants.py --since bb28a66 --seed 1221 --count 4 settings=unit-regs:rtl/tbx_settings.sv,rtl/tbx_change.sv
+   python3 scripts/draw_mutants.py --since bb28a66 --seed 1221 --count 4 pages=unit-regs:rtl/tbx_main_regs.sv,rtl/tbx_track_regs.sv,rtl/tbx_regs.sv
+   python3 scripts/draw_mutants.py --since bb28a66 --seed 1221 --count 2 sweep=cases-sweep:rtl/tbx_sweep.sv
+   python3 scripts/draw_mutants.py --since bb28a66 --seed 1222 --count 1 synth=cases-crest:rtl/tbx_synth.sv
+
+``cases-square``, ``cases-plan``, ``cases-crest`` and ``cases-search`` run every 64-tone case of their feature, and ``build-product-case-%`` lets a row run a 1,024-tone case. The draw gave M320 to M356. Six faults did not compile (part-selects and indices moved outside their arrays) and went to ``dv/mutants/refused.tsv``. Datapath draws with seeds 1301 to 1313 replaced them with M357, M360 and M361. Two more lane faults (M358, M359) and then two after them (M362, M363) did not compile either, because every drawable datapath line of the lane is an index that the first operator moves outside its array, so the lane has one datapath row (M340), and the tap of ``tbx_synth`` has none. M345 and M360 are the datapath rows of the staging pass's dither.
+
+Of the 34 new rows that stand, three survived their first test and moved to a test that reaches their line (M329 to ``product-case-search_saturate_1024``, M333 to ``cases-square``, M334 to ``cases-search``), or were caught after ``crest_registers`` gained a write of another crest register with bit 0 set while OVER is set (M335). Four are equivalent and proved: M323 and M361 in ``tbx_crest``, M340 in the lane and the moved row M45 (see ``dv/mutants/equivalent.txt``). The M340 configuration fails on a copy whose square value is taken one stage early, and the new M45 miter fails its base case on a copy whose GO clears the first-step flag.
+
+The change moved 81 rows of the table with their lines (``scripts/follow_mutants.py bb28a66``). M45 and M80 followed the sweep's start count into ``tbx_step_arm``, and the rewritten lines of M276, M281 and M300 took the same faults on their new text. The configurations of M94 and M106 (the staging divider's wrapper takes the plan), M119 (the tracking page's wrapper takes the held excitation write and the search's status) and the miters of M84 and M85 (the lane's mode and square registers) were brought to the new RTL and proved again, with M34, M103 and M163. The other proofs were not rerun on this tree.
+
 Continuous integration
 ----------------------
 

@@ -1,12 +1,14 @@
 # Tabuaeran-FMUX
 
-Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of superconducting resonators, written in SystemVerilog. It drives up to 1,024 tones through a 16-channel, 2x-oversampled synthesis filter bank at 450 MHz (four converter samples per cycle), takes the returning signal through the matching analysis bank, demodulates every tone by the sign bits of its own generator, judges every tone's output against its own running statistics, and sends one CRC-protected frame of I, Q and flags per window on AXI4-Stream. A resonance-tracking loop can keep every tone on its resonator by moving its frequency word in whole bins, and then each record also carries the offset in force. In photon-pulse capture mode it watches every tone's resonance window by window and sends one event per pulse in an event frame, beside the window frames or instead of them. You control it over APB4, and a PPS input starts several chips on the same sample.
+Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of superconducting resonators, written in SystemVerilog. It drives up to 1,024 tones through a 16-channel, 2x-oversampled synthesis filter bank at 450 MHz (four converter samples per cycle), takes the returning signal through the matching analysis bank, demodulates every tone by the sign bits of its own generator, judges every tone's output against its own running statistics, and sends one CRC-protected frame of I, Q and flags per window on AXI4-Stream. A resonance-tracking loop can keep every tone on its resonator by moving its frequency word in whole bins, and then each record also carries the offset in force. In photon-pulse capture mode it watches every tone's resonance window by window and sends one event per pulse in an event frame, beside the window frames or instead of them. The tones can also be square waves formed from the signs of each tone's angle, and a seeded phase plan, a crest meter at the DAC and a search over plan seeds keep the composite's peak down in either mode. You control it over APB4, and a PPS input starts several chips on the same sample.
 
 ```
  APB4 --> tbx_regs (registers, tone table, staging, sweep) -----+
  PPS  --> tbx_time (sample counter, PPS, window sequencer) +     |
                                                          v       v
  tbx_tone --> tbx_csum --> tbx_synth --+--> DAC port
+ (CORDIC or    |                       +--> tbx_crest (peak, power, saturations per window)
+  square)      +-- clip sideband ------^
     |                                  | loopback tap
     | reference signs and sideband     v
     | (reference delay)  ADC port --> tbx_adcfe --> tbx_anly
@@ -26,7 +28,13 @@ Tabuaeran-FMUX is a frequency-multiplexed readout engine for one feedline of sup
 
 ## Releases
 
-Release 1.2 (2026-12-21) is the current release. It adds photon-pulse capture to release 1.1:
+Release 1.2 (2026-12-21) is the current release. After it, main also carries square-wave excitation and crest-factor control, complete in the RTL and the tests but not yet closed as a release:
+
+- the square generator in the tone lanes (`tbx_tone`, `tbx_tone_lane`), the excitation mode as a held setting, the phase plan in the staging pass (`tbx_stage`) and the change control with the PLAN bit of `COMMIT`, the crest meter `tbx_crest` with its tap in `tbx_synth`, the search sequencer `tbx_search` beside the sweep sequencer, whose window-start arming the two share (`tbx_step_arm`), and the crest page `tbx_crest_regs`, with their registers in `sw/tbx_regs.h`
+- their specification ("Square-wave excitation and crest-factor control" in `doc/datapath.rst`, "Crest registers" in `doc/interface.rst`) and their review findings in `doc/design_review.rst`
+- their bit-accurate model (square tones, dither, meter, search, with the square-mode pair rule in the tone-set generator), the square mode of the float64 chain, a unit testbench of `tbx_crest`, square tones and plans in the tone unit testbench, 24 top-level cases (three at 1,024 tones), the square-mode noise-floor and crest-factor figures, and seeded faults on the new and changed lines
+
+Their timing was checked by synthesis of each new or changed unit alone. The closure of release 1.3 (synthesis of both builds, layout of every unit with `tbx_crest`, joined timing, equivalence and gate-level runs with a square-mode case, cover points and proofs of the search and the meter) has not been run, so the implementation figures below are those of release 1.2. It adds photon-pulse capture to release 1.1:
 
 - the capture mode in the RTL (`tbx_pulse` with `tbx_pulse_tone`, `tbx_event`, the event frames, output select and window-frame suppression in `tbx_pkt` with its frame store in `tbx_pkt_fifo`, the pulse gate in `tbx_track` and `tbx_qmon`, the held capture setting, and the capture page `tbx_capture_regs` with the per-tone capture region), with its registers in `sw/tbx_regs.h`
 - its specification ("Photon-pulse capture" in `doc/datapath.rst`, "Capture registers" in `doc/interface.rst`) and its review findings in `doc/design_review.rst`
@@ -68,6 +76,8 @@ Release 1.0 (2026-12-21) contains:
 - A resonance-tracking loop (`tbx_track`) on the demodulators' drain, two tones a cycle: per tone a calibrated error Im(eta x z), an outlier test with a run count that re-acquires after a lasting jump, a filtered estimate of the resonance with gain shift and bound, and a decision with hysteresis and maximum step. A move is staged by a tracking pass and lands at a window start without a new epoch or a reconfiguration flag, so only the records of the moved tones around the landing are marked. Modes OFF, RUN and HOLD, exclusion with the sweep, cancellation by a commit, and a return to OFF that puts every tone back on its table word.
 - While the loop is on, frames carry 12-byte records with the offset in force, flag bit 7 marks the records around a retune, and the quality monitor re-seeds a retuned tone's mean instead of flagging it.
 - Photon-pulse capture (`tbx_pulse`, `tbx_event`), two tones a cycle on the same drain as the loop: per tone a baseline of the resonance position m = 256 p + e with warm-up, a trigger above a per-tone threshold with a programmed polarity, the pulse followed to its end or to a maximum length, hold-off, and a new warm-up after a truncated pulse. Each pulse gives a 16-byte event (tone, trigger window, length, peak and its position, area, baseline, flags), and the records of a pulse are kept out of the loop and the monitor's statistics. A coincidence veto marks windows whose triggers together with a neighbour's exceed a limit, and three event banks keep every started event frame whole. The output select sends window frames, event frames or both, and window frames are suppressed, not dropped, in EVENTS mode.
+- Square-wave excitation: in SQUARE mode each tone is (+/-24, +/-24) from the top two bits of its angle, scaled and gated as a CORDIC tone, and the same bits are its reference signs. The mode is a held setting that lands with a new epoch, and it is refused while the loop is on. The case generator keeps square-mode tone sets free of collisions for every excitation and reference harmonic pair with \|n m\| <= 15, including the neighbouring-channel mapping.
+- Crest-factor control: a phase plan adds a seeded xorshift32 dither to every tone's offset in every staging pass, and lands through the change control like a commit. The crest meter (`tbx_crest`) measures each window's peak before the output saturation, its 50-bit power, its saturated DAC samples and its channel-sum saturations, with a sticky maximum and a peak limit with its counter. A search tries up to 16 seeds, each for exactly two windows, ranks them by saturations and then peak, and lands the best.
 - A register header for software in `sw/tbx_regs.h`.
 
 ## Documents
@@ -87,7 +97,7 @@ CI (`.ci/run`) runs the same six targets side by side under one make job server 
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator -Wall and slang on both builds |
-| `test` | the model's own tests, every unit testbench, every top-level case at 64 tones (closed-loop tracking cases through a resonator plant in the converter model and capture cases with photon pulses in the plant among them), the two-chip PPS test with and without the loop, the glitch and pulse-detection targets, 13 cases from a random start on two seeds, and the output-path (both record formats, and BOTH mode), sweep, closed-loop, capture and noise-floor cases at 1,024 tones, several at a time |
+| `test` | the model's own tests, every unit testbench, every top-level case at 64 tones (closed-loop tracking cases through a resonator plant in the converter model and capture cases with photon pulses in the plant among them), the two-chip PPS test with and without the loop, the glitch and pulse-detection targets, 13 cases from a random start on two seeds, and the output-path (both record formats, and BOTH mode), sweep, closed-loop, capture, search and longest-window meter cases, the noise-floor figures of both excitation modes and the crest-factor figure at 1,024 tones, several at a time |
 | `elab` | synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `coverage` | the same testbenches built with Verilator coverage, checked for 90% of RTL lines and branches and every cover point |
 | `formal` | SymbiYosys proofs of the FIFOs, hand-offs, sequencer, PPS qualifier, tracking-change protocol, event store and frame choice (`doc/formal.rst`) |
@@ -125,6 +135,11 @@ Every figure below names the make target that measured it, on the release tree. 
 
 ## Known issues
 
+- Square-wave excitation and crest-factor control are not closed as a release. Synthesis of both builds, the layout of the 64-tone build with `tbx_crest` as a unit, joined timing, the equivalence and gate-level runs with a square-mode case, cover points for the excitation modes, plan commits, search phases and end reasons and the meter's limit, and proofs of the search and of the meter's split power sum were not run. Each new or changed unit was synthesized alone at the slow corner instead (`doc/implementation.rst`).
+- The crest meter does not count a saturation of v inside the synthesis bank, which trims the samples and so the peak without being counted, so a candidate whose composite saturates only there can rank as clean on a trimmed peak. The specification states it, and only `SYNTH_CLIPS` shows such a saturation. The crest-factor figure checks the model's synthesis clip events of the best's window itself.
+- The crest-factor figure asks for amplitudes and headroom at which a composite of 13 dB crest factor just reaches full scale. The amplitude shift and the headroom move the level in 6 dB steps, so the nearest setting (shift 2, headroom 0) puts full scale 15.0 dB above the composite's rms in SQUARE mode and 15.8 dB in SINE mode, and one step up every candidate saturates (a model run, not simulated). The figure also asks that the meter report saturated samples in every window with the plan off. Those windows show one channel-sum saturation each and no saturated DAC sample, because the synthesis bank's internal saturation trims the coherent peak first, so the figure's script checks saturations (DAC and channel sum) rather than saturated DAC samples.
+- In SQUARE mode a tone's harmonics leave the chip at other RF frequencies, where they can fall inside another resonator's line and come back into the tone's I and Q with weight up to 1/9. No rule on the tone words removes that crosstalk. The loop's calibrations, sweep calibrations and capture thresholds belong to one excitation mode, and capture in SQUARE mode is tested only with a SINE calibration (`case-square_switch_capture`).
+- The model leaves some crest-page reads near a state change unchecked: `SEARCH_STATUS` bits 0 to 2 within 8 cycles of GO or of the search's end, and `EXCITATION_STATUS` and `PLAN_ACTIVE` within 4 channel samples of a landing. That the best's change shows as pending from the cycle after the last report cycle is checked only by a model test.
 - `make pnr-joined` misses on the release tree at two places, and neither is repaired. Setup at WC misses by 297.3 ps on a loop from `u_demod/bank_state` out of `tbx_demod` as the waiting frame's header, through `tbx_pkt`, which forms `frame_take` from it without a register (through the sequence compare of the frame choice), and back into the result buffer's header register in `tbx_demod`. Hold buffers inside `tbx_demod` take 1,079.5 ps of it, against 797.8 ps on the layouts of `d06bbb9`, where the same loop met with 15.8 ps. A path that passes through a unit from port to port is budgeted at each unit's ports, so only the joined timing sees it. The fix is a register in the frame-take handshake between `tbx_pkt` and `tbx_demod`, which was not made for this release. Hold at BC misses by 2.9 ps inside `u_synth` (`u_fft16`), although the unit's own layout meets hold at BC by 19.2 ps with its 30 ps margin, and the cause was not looked into.
 - The event store is proved unbounded at 8 tones and E_max = 4 with the coincidence marks cut and the veto off, so the veto is checked only in simulation. The choice between a window frame and an event frame is proved unbounded, but the order of the frames taken is proved only to 20 cycles after reset and whole frames on the stream only to 18 cycles, both shorter than a window frame followed by its own event frame (27 cycles) and than three frames owed (22 cycles). Runs to 28 cycles did not finish within the time limit. Beyond those depths the order rests on the choice proof and on the rule that a frame is taken only into an empty frame store, which assertions check in simulation. Both capture harnesses hold the reset released after the first cycle, and `tbx_pulse` and the per-tone capture region have no proof.
 - The capture phase and clearing cover points count the phases that `tb_cover` records as `tbx_pulse` writes each tone back, not the stored state itself, and the stay points do not tell a usable record from an unusable one. There is no point for a pulse that runs past a lowered maximum length, or for one that ends below the end level exactly at the maximum length. `c_active_to_idle` is reached only by `capture_holdoff_zero` and `c_window_windows` only by `capture_output_switch`. A retuned event needs 1,024 tones, which `make coverage` does not build, so `capture_across_landing_1024` requires one instead.
