@@ -1141,6 +1141,49 @@ Gate-level runs, measured by ``make gate-sim`` (2.7 min) and ``make gate-sim-rou
 
 The joined timing, the routed equivalence check and the routed gate-level runs read the routed netlist of these layouts, which holds routed units that meet their own targets but that joined miss the setup and hold targets above.
 
+Square-wave excitation and crest-factor control, units alone
+-------------------------------------------------------------
+
+The whole flow was not run on the tree that adds square-wave excitation and crest-factor control. Each new or changed unit was synthesized alone at the slow corner, seed 0, in both builds, with ``tools/synth_unit.tcl`` (see ``tools/README.rst``). Every path meets 450 MHz. The figures are estimates of synthesis alone, with the 600 ps input budget on every unit port, and no layout, joined timing, equivalence or gate-level run was made with them.
+
+.. list-table:: Synthesis of the changed units alone, slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack, 64 tones
+     - Worst slack, 1,024 tones
+     - Worst path
+   * - ``tbx_crest``
+     - +400.3 ps (8,755 cells)
+     - +400.3 ps
+     - inside the meter
+   * - ``tbx_synth`` with its tap
+     - +129.1 ps (94,178 cells)
+     - +129.1 ps
+     - inside the bank; +90.5 ps before the tap
+   * - ``tbx_search``
+     - +112.5 ps
+     - +112.5 ps
+     - the kept best
+   * - ``tbx_regs`` (with the settings, plan, search and crest page)
+     - +42.8 ps
+     - +41.6 ps
+     - the meter's report port into the search's ranking; the read path keeps +319.9 ps and +355.7 ps
+   * - ``tbx_tone_lane``
+     - +328.3 ps
+     - +320.7 ps
+     - the remainder compare
+   * - ``tbx_tone``
+     - +513.6 ps
+     - +393.7 ps
+     - a lane's remainder
+   * - ``tbx_table`` with the staging pass, in a wrapper outside the tree
+     - +213.5 ps
+     - +201.3 ps
+     - the staged offset's add, from a wrapper input; the dither paths keep at least 700 ps
+
+The register file's first form with the search missed by 167.8 ps at 64 tones, on the meter's report through a saturation sum into the search's best. The ranking became one carry-save step and one carry chain with no adder in front, the best's staging pass moved to the cycle after the last report (the datapath chapter gives that cycle), and the front end's idle reload was limited to front-end writes, which together brought the unit to +42.8 ps. That margin was measured at one seed only.
+
 Caveats
 -------
 

@@ -17,7 +17,8 @@ module tbx_stage_track_miter
     input logic        [      WINDOW_BITS-1:0] offset,
     input logic                                track,
     input logic signed [TRACK_OFFSET_BITS-1:0] pass_offset,
-    input logic        [       ENTRY_BITS-1:0] rdata
+    input logic        [       ENTRY_BITS-1:0] rdata,
+    input plan_t                               plan
 );
 
   // Request and response as the table declares them
@@ -60,7 +61,8 @@ module tbx_stage_track_miter
           offset: offset,
           track: track,
           pass_offset: pass_offset,
-          rdata: rdata
+          rdata: rdata,
+          plan: plan
       };
 
   tbx_stage #(

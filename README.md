@@ -153,7 +153,7 @@ Every figure below names the make target that measured it, on the release tree. 
 - The case generator brackets the output timing of event frames as it does that of window frames, so an event frame whose drop depends on output timing that the specification leaves open is only checked when it arrives.
 - The frame checker never compares a frame that the model marks `open` in `kinds.txt` (only one in `capture_both_monitor`, past its last listed frame). The two-chip bench does not take event frames, and `unit-frames` has none.
 - In the clip part of `capture_flagged` the clip comes with the new epoch of a headroom change, which clears capture, so a clip flag never lands inside a pulse. Only over-range flags are seen inside pulses.
-- Code repeated where one piece could serve: the PPS, tracking, capture and monitor pages repeat the offset decode and counter read of each other in their own names. Two forms of a shared decode in the package were tried, and both lost timing on the register file's read path (the paths from `u_regs/address` in the 64-tone synthesis fell from 74.5 ps to 17.0 ps at the default seed), so each page keeps its own. `tbx_pulse` repeats the region access steps, the busy span and the bank sharing of `tbx_track`, and `tbx_event` the bank states of the result buffer in `tbx_demod`. The unit testbenches of `tbx_track`, `tbx_pulse` and `tbx_event` repeat their two-build top modules and their fault and random helpers.
+- Code repeated where one piece could serve: the PPS, tracking, capture, monitor and crest pages repeat the offset decode and counter read of each other in their own names (the crest page shares the counter bank `tbx_counters`, and the search shares the sweep's window-start arming `tbx_step_arm`). Two forms of a shared decode in the package were tried, and both lost timing on the register file's read path (the paths from `u_regs/address` in the 64-tone synthesis fell from 74.5 ps to 17.0 ps at the default seed), so each page keeps its own. `tbx_pulse` repeats the region access steps, the busy span and the bank sharing of `tbx_track`, and `tbx_event` the bank states of the result buffer in `tbx_demod`. The unit testbenches of `tbx_track`, `tbx_pulse` and `tbx_event` repeat their two-build top modules and their fault and random helpers.
 - A random start can leave the synchronized reset low from time zero, and a simulated flop then sees no reset edge before the first clock edge. The top-level testbench forces an edge on that net, which stands in for the level-sensitive reset of silicon. Without it every random-start run failed the reset checks at the first clock edge.
 - The 64-tone synthesis meets the clock by 71.4 ps at the default seed, on a path inside `tbx_pulse_tone`, since the register file decodes its unit and word selects in the setup cycle. Before that change the capture tree missed by 12.0 ps on the register file's read select, whose margin moved by about 90 ps with a one-register change in another unit. Trial syntheses outside the flow with two other seeds miss by 15.9 ps and 20.0 ps, on paths from `u_time/cs_first` into the register file's change control, so the 64-tone margin still depends on the seed. The 1,024-tone synthesis meets the clock by 86.7 ps, in `tbx_qmon`, and its layout estimate by 4 ps. In the layout `tbx_demod` keeps 1.85 ps of hold margin at BC and `tbx_track` 3.39 ps.
 - The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation.
