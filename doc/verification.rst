@@ -1801,7 +1801,7 @@ The lines added or changed since release 1.2 (``--since bb28a66``) were drawn fi
 
 Of the 34 new rows that stand, three survived their first test and moved to a test that reaches their line (M329 to ``product-case-search_saturate_1024``, M333 to ``cases-square``, M334 to ``cases-search``), or were caught after ``crest_registers`` gained a write of another crest register with bit 0 set while OVER is set (M335). Four are equivalent and proved: M323 and M361 in ``tbx_crest``, M340 in the lane and the moved row M45 (see ``dv/mutants/equivalent.txt``). The M340 configuration fails on a copy whose square value is taken one stage early, and the new M45 miter fails its base case on a copy whose GO clears the first-step flag.
 
-The change moved 81 rows of the table with their lines (``scripts/follow_mutants.py bb28a66``). M45 and M80 followed the sweep's start count into ``tbx_step_arm``, and the rewritten lines of M276, M281 and M300 took the same faults on their new text. The configurations of M94 and M106 (the staging divider's wrapper takes the plan), M119 (the tracking page's wrapper takes the held excitation write and the search's status) and the miters of M84 and M85 (the lane's mode and square registers) were brought to the new RTL and proved again, with M34, M103 and M163. The other proofs were not rerun on this tree.
+The change moved 81 rows of the table with their lines (``scripts/follow_mutants.py bb28a66``). M45 and M80 followed the sweep's start count into ``tbx_step_arm``, and the rewritten lines of M276, M281 and M300 took the same faults on their new text. The configurations of M94 and M106 (the staging divider's wrapper takes the plan), M119 (the tracking page's wrapper takes the held excitation write and the search's status) and the miters of M84 and M85 (the lane's mode and square registers, 931 s and 1,151 s) and M156 (a free plan into the staging pass, 438 s) were brought to the new RTL and proved again by ``scripts/prove_mutant.py``, with M34, M103 and M163, which needed no change. M105's configuration now reads the arming, the search and the crest page, but M105 stays unproved as before. The other proofs were not rerun on this tree.
 
 Continuous integration
 ----------------------
