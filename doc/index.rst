@@ -22,6 +22,8 @@ Block diagram
    PPS  --> tbx_time (sample counter, PPS, window sequencer) +     |
                                                            v       v
    tbx_tone --> tbx_csum --> tbx_synth --+--> DAC port
+      |            | clip              +--> tbx_crest (peak, power, saturations per window)
+      |            +-------------------^
       |                                  | loopback tap
       | reference signs and sideband     v
       | (reference delay)  ADC port --> tbx_adcfe --> tbx_anly
@@ -48,11 +50,13 @@ Units
    * - Unit
      - Function
    * - ``tbx_tone``
-     - tone lanes with mod-N phase accumulators, a three-iteration CORDIC per lane, staged and active parameters, and the reference delay that carries the sign bits and the window markers to the demodulators
+     - tone lanes with mod-N phase accumulators, a three-iteration CORDIC or a square wave from the angle's top bits per lane, staged and active parameters, and the reference delay that carries the sign bits and the window markers to the demodulators
    * - ``tbx_csum``
      - per-channel sum of the tones, headroom shift, saturation and clip events
    * - ``tbx_synth``
      - 16-point transform and 2x-oversampled polyphase interpolator, output saturation, loopback tap
+   * - ``tbx_crest``
+     - crest meter on the synthesis bank's output: each window's peak before the output saturation, power, saturated DAC samples and channel-sum saturations, reported with the window's timestamp
    * - ``tbx_adcfe``
      - input select, DC-offset tracking, I/Q correction, over-range capture
    * - ``tbx_anly``
@@ -70,7 +74,7 @@ Units
    * - ``tbx_pkt``
      - frame assembly of window and event frames in window order, suppression of window frames in EVENTS mode, CRC-32, one-frame FIFO, AXI4-Stream master
    * - ``tbx_regs``
-     - APB4 registers, two-bank tone table, clear pass, commit, staging and tracking passes, sweep sequencer, held headroom, front-end and loop settings, the return of the loop to OFF, held capture setting, monitor, PPS, tracking and capture register pages
+     - APB4 registers, two-bank tone table, clear pass, commit, staging and tracking passes, sweep sequencer, held headroom, front-end and loop settings, the return of the loop to OFF, held capture setting and excitation mode, the phase plan and its dither in every staging pass, the search sequencer beside the sweep, monitor, PPS, tracking, capture and crest register pages
    * - ``tbx_time``
      - sample counter, time base, PPS qualifier and armed start, window sequencer, landings, tracking landings, epoch, descriptors and their tracking and capture tags
 
@@ -79,9 +83,9 @@ The design is parameterized by one configuration struct, ``tbx_pkg::cfg_t``. The
 Heritage
 --------
 
-The design follows the FPGA readout described in "CONCERTO: Optimization of readout electronics" in four points. Each tone's generator also supplies its demodulation reference (section Overview of MKIDs array instrumentation chain). The phase accumulator's modulus equals the averaging window, which removes the spurs that mismatched periods caused (section Spurs). The CORDIC uses three iterations and 6-bit outputs (section CORDIC, Bit-Width and Iteration Optimization). The demodulators use only the sign bits of the reference, with no multipliers (section DDC). The board, bands and rates of that readout are not reused.
+The design follows the FPGA readout described in "CONCERTO: Optimization of readout electronics" in four points. Each tone's generator also supplies its demodulation reference (section Overview of MKIDs array instrumentation chain). The phase accumulator's modulus equals the averaging window, which removes the spurs that mismatched periods caused (section Spurs). The CORDIC uses three iterations and 6-bit outputs (section CORDIC, Bit-Width and Iteration Optimization). The demodulators use only the sign bits of the reference, with no multipliers (section DDC). The square-wave excitation follows the same paper's closing proposal to replace the CORDIC by square waves in the excitation chain, and the phase plan, crest meter and search answer the risk of DAC clipping that it names for square waves' higher peak and power (section Conclusion and perspective). The board, bands and rates of that readout are not reused.
 
 Release
 -------
 
-This guide describes release 1.2 (2026-12-21), which is release 1.0 with the resonance-tracking loop of release 1.1 and the photon-pulse capture mode. The release contains the RTL of both builds and the register header ``sw/tbx_regs.h``, this guide, the reference model, testbenches, proofs and seeded faults in ``dv/``, and the synthesis, layout, equivalence and gate-level flow in ``syn/`` and ``tools/``. The README gives the results measured on it and the known issues that remain.
+This guide describes release 1.2 (2026-12-21), which is release 1.0 with the resonance-tracking loop of release 1.1 and the photon-pulse capture mode, and square-wave excitation and crest-factor control, which were added after it and are not yet closed as a release (the README says what was and was not run on them). The release contains the RTL of both builds and the register header ``sw/tbx_regs.h``, this guide, the reference model, testbenches, proofs and seeded faults in ``dv/``, and the synthesis, layout, equivalence and gate-level flow in ``syn/`` and ``tools/``. The README gives the results measured on it and the known issues that remain.
