@@ -111,7 +111,7 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 
 ## Measured results
 
-Every figure below names the make target that measured it, on the release tree. The simulation, coverage, proof and mutant figures come from a run of `.ci/run` on commit `2577bf8`, whose RTL and tests are those of the release. The implementation figures (synthesis, layout, joined timing, equivalence, gate-level runs) come from one run of the whole flow on commit `91e5e24`, which holds the release's RTL, constraints and layout settings (`doc/implementation.rst`), and the mutant proofs from `scripts/prove_mutant.py`, the script of `make mutant-proofs`, run row by row on the commits that `doc/verification.rst` names.
+Every figure below names the make target that measured it, on the release tree. The simulation, coverage, proof and mutant figures come from a run of `.ci/run` on commit `2577bf8`, whose RTL and tests are those of the release. The implementation figures (synthesis, layout, joined timing, equivalence, gate-level runs) come from one run of the whole flow on commit `91e5e24`, which holds the release's RTL, constraints and layout settings (`doc/implementation.rst`), and the mutant proofs from `scripts/prove_mutant.py`, the script of `make mutant-proofs`, run row by row on the commits that `doc/verification.rst` names. The two square-wave figures, and the second figures of the coverage, proof and mutant rows, come from a run of `.ci/run` from a clean clone with an empty HOME on commit `ce7d36b`, which carries square-wave excitation and crest-factor control.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -121,12 +121,14 @@ Every figure below names the make target that measured it, on the release tree. 
 | Output path, 1,024 tones, N = 1,024, 50% ready, BOTH mode with about 60 events a window | as above, for window frames | 20 window frames and 20 event frames, none lost; worst window frame 1,895 cycles from the demodulators' window end and 2,405 from the generator's (D = 255); worst event frame 2,025 cycles from the demodulators' window end | `make product-case-output_latency_both_1024` |
 | Pulse detection, T_t at 5 sigma of the measurement noise, 1,727 seeded pulses of 8 to 50 sigma | at least 99% of pulses give an event whose trigger window is the arrival window or the next, at most 0.1% of pulse-free records trigger | 1,727 of 1,727 pulses (100%); 0 of 44,822 pulse-free records (0%); every event and pulse bit bit-exact with the model | `make pulse-target` |
 | Glitch monitor, k = 5, 200,000 seeded Gaussian samples | at least 99% of glitches peaking above 8 sigma flagged, at most 0.1% of clean samples flagged | 756 of 756 glitches above 8 sigma flagged (100%); 5 of 174,311 clean samples flagged (0.0029%); every record bit-exact with the model | `make glitch-target` |
+| Square-mode noise floor, 1,024 tones free of square-mode pair collisions, N = 1,040, 64 windows, digital loopback with white noise at the ADC model | every tone within 1.5 dB of the float64 model | 0 tones outside; median excess 0.10 dB, worst 0.80 dB (tone 915) | `make noise-floor-square` |
+| Crest factor, 1,024 equal tones at N = 1,040, SQUARE mode | with the plan off and every offset zero, saturations in every window; a 16-seed search lands the model's pick, whose measured window has no DAC or channel-sum saturation and a per-component crest factor of at most 13 dB | plan off: 7 of 7 windows with a channel-sum saturation (no saturated DAC sample, see Known issues), 14.5 dB; the 16 candidates at 11.19 to 13.30 dB, none saturating; the best (seed 1005) lands with peak 21,047, no saturation and 11.19 dB, every meter and search register bit-exact with the model. Full scale sits 15.0 dB above the composite's rms, not 13 dB (see Known issues). In SINE mode: candidates at 11.37 to 13.22 dB, best (seed 1004) 11.37 dB with no saturation | `make crest-factor` |
 | Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.9% of branches, 68 of 68 cover points (12 on ports and frames, 24 on the tracking loop, 11 on capture frames and registers and 21 on capture states, coincidence, E_max, bank drops, output selects and pulse records), every unit testbench and 64-tone case built with random start values (141 runs) | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit, and within half of it on this machine | 22 of 22 pass, four at a time in the CI run, in 50 s in all; the longest, the reach covers of the two frame kinds, in 33 s, and the event store proof in 24 s | `make formal` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 250 faults: 217 caught, 31 listed as proved equivalent, 2 waived (M10, M22), 0 survived; of the 31, M105 is not proved on the release register file (see Known issues) | `make mutants`, `make mutant-proofs` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.9% of branches, 68 of 68 cover points (12 on ports and frames, 24 on the tracking loop, 11 on capture frames and registers and 21 on capture states, coincidence, E_max, bank drops, output selects and pulse records), every unit testbench and 64-tone case built with random start values (141 runs); on `ce7d36b` 99.6% of lines, 99.0% of branches, 68 of 68 cover points (164 runs, no cover point yet on the square-wave features) | `make coverage` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit, and within half of it on this machine | 22 of 22 pass, four at a time in the CI run, in 50 s in all; the longest, the reach covers of the two frame kinds, in 33 s, and the event store proof in 24 s; on `ce7d36b` 22 of 22 in 66 s, the longest the register file's wait bounds in 61 s (no proof yet of the search or the meter) | `make formal` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 250 faults: 217 caught, 31 listed as proved equivalent, 2 waived (M10, M22), 0 survived; of the 31, M105 is not proved on the release register file (see Known issues); on `ce7d36b` 284 faults (34 new on the square-wave lines): 248 caught, 34 listed as proved equivalent, 2 waived, 0 survived | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +71.4 ps (490,308 cells), 1,024 tones +86.7 ps (1,794,589 cells) | `make synth-small`, `make synth-product` |
 | Layout of the 14 units of `tbx_top` at 64 tones, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 14 units, `tbx_pulse` and `tbx_event` among them: every net routed, no DRC violation; worst setup slack 41.2 ps (`tbx_anly`, WC), worst hold slack 1.85 ps (`tbx_demod`, BC); `tbx_adcfe` is laid out with a 10 ps hold margin and `tbx_synth` with 30 ps | `make pnr-<unit>` for each unit, `make pnr-summary` |
 | Joined timing of the routed units | no negative setup or hold slack | **missed**: worst setup −297.3 ps (WC, `u_demod/bank_state` through `u_pkt` back into the result buffer's header), worst hold −2.9 ps (BC, inside `u_synth`); see Known issues | `make pnr-joined` |
@@ -139,6 +141,8 @@ Every figure below names the make target that measured it, on the release tree. 
 - The crest meter does not count a saturation of v inside the synthesis bank, which trims the samples and so the peak without being counted, so a candidate whose composite saturates only there can rank as clean on a trimmed peak. The specification states it, and only `SYNTH_CLIPS` shows such a saturation. The crest-factor figure checks the model's synthesis clip events of the best's window itself.
 - The crest-factor figure asks for amplitudes and headroom at which a composite of 13 dB crest factor just reaches full scale. The amplitude shift and the headroom move the level in 6 dB steps, so the nearest setting (shift 2, headroom 0) puts full scale 15.0 dB above the composite's rms in SQUARE mode and 15.8 dB in SINE mode, and one step up every candidate saturates (a model run, not simulated). The figure also asks that the meter report saturated samples in every window with the plan off. Those windows show one channel-sum saturation each and no saturated DAC sample, because the synthesis bank's internal saturation trims the coherent peak first, so the figure's script checks saturations (DAC and channel sum) rather than saturated DAC samples.
 - In SQUARE mode a tone's harmonics leave the chip at other RF frequencies, where they can fall inside another resonator's line and come back into the tone's I and Q with weight up to 1/9. No rule on the tone words removes that crosstalk. The loop's calibrations, sweep calibrations and capture thresholds belong to one excitation mode, and capture in SQUARE mode is tested only with a SINE calibration (`case-square_switch_capture`).
+- Of the mutant rows listed as proved equivalent, M34, M45, M84, M85, M94, M103, M106, M119, M156, M163, M323, M340 and M361 were proved on the square-wave tree with `scripts/prove_mutant.py`. The others were last proved on earlier trees, and the files they read changed since only where the package gained types. M105 stays unproved.
+- After an `EXCITATION` write that applies at once and completes in the first cycle of a channel sample, `EXCITATION_STATUS` bit 0 takes the new mode one cycle later than the interface chapter states. No APB read can complete in that cycle, so the bus never sees it.
 - The model leaves some crest-page reads near a state change unchecked: `SEARCH_STATUS` bits 0 to 2 within 8 cycles of GO or of the search's end, and `EXCITATION_STATUS` and `PLAN_ACTIVE` within 4 channel samples of a landing. That the best's change shows as pending from the cycle after the last report cycle is checked only by a model test.
 - `make pnr-joined` misses on the release tree at two places, and neither is repaired. Setup at WC misses by 297.3 ps on a loop from `u_demod/bank_state` out of `tbx_demod` as the waiting frame's header, through `tbx_pkt`, which forms `frame_take` from it without a register (through the sequence compare of the frame choice), and back into the result buffer's header register in `tbx_demod`. Hold buffers inside `tbx_demod` take 1,079.5 ps of it, against 797.8 ps on the layouts of `d06bbb9`, where the same loop met with 15.8 ps. A path that passes through a unit from port to port is budgeted at each unit's ports, so only the joined timing sees it. The fix is a register in the frame-take handshake between `tbx_pkt` and `tbx_demod`, which was not made for this release. Hold at BC misses by 2.9 ps inside `u_synth` (`u_fft16`), although the unit's own layout meets hold at BC by 19.2 ps with its 30 ps margin, and the cause was not looked into.
 - The event store is proved unbounded at 8 tones and E_max = 4 with the coincidence marks cut and the veto off, so the veto is checked only in simulation. The choice between a window frame and an event frame is proved unbounded, but the order of the frames taken is proved only to 20 cycles after reset and whole frames on the stream only to 18 cycles, both shorter than a window frame followed by its own event frame (27 cycles) and than three frames owed (22 cycles). Runs to 28 cycles did not finish within the time limit. Beyond those depths the order rests on the choice proof and on the rule that a frame is taken only into an empty frame store, which assertions check in simulation. Both capture harnesses hold the reset released after the first cycle, and `tbx_pulse` and the per-tone capture region have no proof.
@@ -173,7 +177,8 @@ Every figure below names the make target that measured it, on the release tree. 
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - Every proof took at most 33 s of its 240 s limit in the CI run of the release tree, four at a time. The result hand-off, the frame builder's streams (both record formats) and order, and the PPS qualifier are now proved unbounded by k-induction with helper properties, where they were bounded checks that took up to 225 s. The frame builder's frame bound stays bounded (78 cycles), and the sequencer's landing task, which is not in the suite, still ends undecided.
-- CI passed from a clean clone with an empty HOME in 887 s on this 8-core machine (lint 56 s, test 729 s with 182 targets, elab 7 s, coverage 887 s with 141 runs, formal 50 s with 22 proofs and mutants 857 s with 250 faults side by side, 6,277 s of CPU), against 1,183 s on the capture tree before this release, while a synthesis of the 64-tone build ran beside it for about three minutes. Nothing was cut for it. The proofs, which missed their limits on a busy machine before, now take at most 33 s, so the run depends far less on having the machine to itself. Every PDR proof runs without PDR's anytime schedule. The mutants start late in the schedule, once the suites release their slots.
+- With square-wave excitation and crest-factor control (commit `ce7d36b`), CI passed from a clean clone with an empty HOME in 766 s (lint 43 s, test 674 s with 209 targets, elab 7 s, coverage 766 s with 164 runs, formal 66 s and mutants 727 s with 284 faults side by side, 5,402 s of CPU). Nothing was cut for it.
+- On the release 1.2 tree CI passed from a clean clone with an empty HOME in 887 s on this 8-core machine (lint 56 s, test 729 s with 182 targets, elab 7 s, coverage 887 s with 141 runs, formal 50 s with 22 proofs and mutants 857 s with 250 faults side by side, 6,277 s of CPU), against 1,183 s on the capture tree before this release, while a synthesis of the 64-tone build ran beside it for about three minutes. Nothing was cut for it. The proofs, which missed their limits on a busy machine before, now take at most 33 s, so the run depends far less on having the machine to itself. Every PDR proof runs without PDR's anytime schedule. The mutants start late in the schedule, once the suites release their slots.
 - The mutant proofs take about 3.3 hours of proof time in all, the five longest (M52, M84, M85, M227 and M228) 16 to 30 minutes each, so `make mutant-proofs` is not part of CI and needs two proofs at a time on a shared machine (`PROOF_JOBS=2`; the default is 3).
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
 - Several mutant proofs rest on facts that the proof assumes and no tool checks. The miter of M62 drives `frame_ready` and `event_ready` low in reset and in the first cycle after it, as `tbx_demod` and `tbx_event` do. The miters of M84 and M85 start both copies in reset from one power-up state and compare the reference delay's input word rather than its output, and M85 assumes that a landing follows a staging write of every tone, which the staging pass guarantees. The miters are proved at 64 tones only, and the register file proof (M105) at the product configuration only. M201 is proved on the tone estimator alone, and that `tbx_track` stores and returns its estimate unchanged rests on reading the code.
