@@ -32,9 +32,11 @@ Release 1.2 (2026-12-21) is the current release. After it, main also carries squ
 
 - the square generator in the tone lanes (`tbx_tone`, `tbx_tone_lane`), the excitation mode as a held setting, the phase plan in the staging pass (`tbx_stage`) and the change control with the PLAN bit of `COMMIT`, the crest meter `tbx_crest` with its tap in `tbx_synth`, the search sequencer `tbx_search` beside the sweep sequencer, whose window-start arming the two share (`tbx_step_arm`), and the crest page `tbx_crest_regs`, with their registers in `sw/tbx_regs.h`
 - their specification ("Square-wave excitation and crest-factor control" in `doc/datapath.rst`, "Crest registers" in `doc/interface.rst`) and their review findings in `doc/design_review.rst`
-- their bit-accurate model (square tones, dither, meter, search, with the square-mode pair rule in the tone-set generator), the square mode of the float64 chain, a unit testbench of `tbx_crest`, square tones and plans in the tone unit testbench, 24 top-level cases (three at 1,024 tones), the square-mode noise-floor and crest-factor figures, and seeded faults on the new and changed lines
+- their bit-accurate model (square tones, dither, meter, search, with the square-mode pair rule in the tone-set generator), the square mode of the float64 chain, a unit testbench of `tbx_crest`, square tones and plans in the tone unit testbench, 24 top-level cases (two at 1,024 tones), the square-mode noise-floor and crest-factor figures (three more cases at 1,024 tones), and seeded faults on the new and changed lines
 
-Their timing was checked by synthesis of each new or changed unit alone. The closure of release 1.3 (synthesis of both builds, layout of every unit with `tbx_crest`, joined timing, equivalence and gate-level runs with a square-mode case, cover points and proofs of the search and the meter) has not been run, so the implementation figures below are those of release 1.2. It adds photon-pulse capture to release 1.1:
+Their timing was checked by synthesis of each new or changed unit alone. The closure of release 1.3 (synthesis of both builds, layout of every unit with `tbx_crest`, joined timing, equivalence and gate-level runs with a square-mode case, cover points and proofs of the search and the meter) has not been run, so the implementation figures below are those of release 1.2.
+
+Release 1.2 adds photon-pulse capture to release 1.1:
 
 - the capture mode in the RTL (`tbx_pulse` with `tbx_pulse_tone`, `tbx_event`, the event frames, output select and window-frame suppression in `tbx_pkt` with its frame store in `tbx_pkt_fifo`, the pulse gate in `tbx_track` and `tbx_qmon`, the held capture setting, and the capture page `tbx_capture_regs` with the per-tone capture region), with its registers in `sw/tbx_regs.h`
 - its specification ("Photon-pulse capture" in `doc/datapath.rst`, "Capture registers" in `doc/interface.rst`) and its review findings in `doc/design_review.rst`
