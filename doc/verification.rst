@@ -1797,7 +1797,7 @@ The lines added or changed since release 1.2 (``--since bb28a66``) were drawn fi
    python3 scripts/draw_mutants.py --since bb28a66 --seed 1221 --count 2 sweep=cases-sweep:rtl/tbx_sweep.sv
    python3 scripts/draw_mutants.py --since bb28a66 --seed 1222 --count 1 synth=cases-crest:rtl/tbx_synth.sv
 
-``cases-square``, ``cases-plan``, ``cases-crest`` and ``cases-search`` run every 64-tone case of their feature, and ``build-product-case-%`` lets a row run a 1,024-tone case. The draw gave M320 to M356. Six faults did not compile (part-selects and indices moved outside their arrays) and went to ``dv/mutants/refused.tsv``. Datapath draws with seeds 1301 to 1313 replaced them with M357, M360 and M361. Two more lane faults (M358, M359) and then two after them (M362, M363) did not compile either, because every drawable datapath line of the lane is an index that the first operator moves outside its array, so the lane has one datapath row (M340), and the tap of ``tbx_synth`` has none. M345 and M360 are the datapath rows of the staging pass's dither.
+``cases-square``, ``cases-plan``, ``cases-crest`` and ``cases-search`` run every 64-tone case of their feature, and ``build-product-case-%`` lets a row run a 1,024-tone case. The draw gave M320 to M356, and six of its faults did not compile (part-selects and indices moved outside their arrays). Datapath draws with seeds 1301 to 1313 replaced them with M357, M360 and M361. Five of the replacements did not compile either: a first crest replacement, whose index fell below zero, and four lane faults (M358, M359, M362, M363). The 11 lines are listed in ``dv/mutants/refused.tsv``. Every drawable datapath line of the lane is an index that the first operator moves outside its array, so the lane has one datapath row (M340), and the tap of ``tbx_synth`` has none. M345 and M360 are the datapath rows of the staging pass's dither.
 
 Of the 34 new rows that stand, three survived their first test and moved to a test that reaches their line (M329 to ``product-case-search_saturate_1024``, M333 to ``cases-square``, M334 to ``cases-search``), or were caught after ``crest_registers`` gained a write of another crest register with bit 0 set while OVER is set (M335). Four are equivalent and proved: M323 and M361 in ``tbx_crest``, M340 in the lane and the moved row M45 (see ``dv/mutants/equivalent.txt``). The M340 configuration fails on a copy whose square value is taken one stage early, and the new M45 miter fails its base case on a copy whose GO clears the first-step flag.
 
