@@ -89,14 +89,6 @@ module tbx_crest
     logic [CREST_COUNT_BITS-1:0] csum_sats;
   } closed_t;
 
-  typedef struct packed {
-    logic [WORD_BITS-1:0]        time_lo;
-    logic [CREST_PEAK_BITS-1:0]  peak;
-    logic [CREST_POWER_BITS-1:0] power;
-    logic [CREST_COUNT_BITS-1:0] dac_sats;
-    logic [CREST_COUNT_BITS-1:0] csum_sats;
-  } result_t;
-
   crest_tap_t                         tap_q;
   sample_t                            part_value    [       PARTS];
   magnitude_t                         part_magnitude[       PARTS];
@@ -130,8 +122,7 @@ module tbx_crest
 
   closed_t                            closed;
   logic        [    REPORT_DELAY-1:0] done_delay;
-  result_t                            held;
-  logic                               report_pulse;
+  crest_report_t                      held;
   logic                               unused;
 
   function automatic logic [OVER_BITS-1:0] count_over(input crest_tap_t samples);
@@ -340,15 +331,14 @@ module tbx_crest
   // Report it CREST_REPORT_LEAD channel samples after its finish
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_delay   <= '0;
-      report_pulse <= 1'b0;
-      held         <= '0;
+      done_delay  <= '0;
+      held        <= '0;
     end else if (tick.load) begin
-      done_delay   <= '0;
-      report_pulse <= 1'b0;
+      done_delay  <= '0;
+      held.report <= 1'b0;
     end else begin
-      done_delay   <= {done_delay[REPORT_DELAY-2:0], window_done};
-      report_pulse <= done_delay[REPORT_DELAY-1];
+      done_delay  <= {done_delay[REPORT_DELAY-2:0], window_done};
+      held.report <= done_delay[REPORT_DELAY-1];
       if (done_delay[REPORT_DELAY-1]) begin
         held.time_lo <= closed.time_lo;
         held.peak <= closed.peak;
@@ -363,14 +353,7 @@ module tbx_crest
     end
   end
 
-  always_comb begin
-    report.report    = report_pulse;
-    report.time_lo   = held.time_lo;
-    report.peak      = held.peak;
-    report.power     = held.power;
-    report.dac_sats  = held.dac_sats;
-    report.csum_sats = held.csum_sats;
-  end
+  assign report = held;
 
 `ifndef SYNTHESIS
   logic checks_off;
@@ -402,7 +385,9 @@ module tbx_crest
   else $error("tbx_crest: report outside the second cycle of a channel sample");
 
   a_fields_held :
-  assert property (@(posedge clk) disable iff (checks_off) !report.report |-> $stable(held))
+  assert property (@(posedge clk) disable iff (checks_off) !report.report |-> $stable(
+      {held.time_lo, held.peak, held.power, held.dac_sats, held.csum_sats}
+  ))
   else $error("tbx_crest: results changed without a report");
 
   a_report_known :
