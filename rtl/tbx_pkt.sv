@@ -514,6 +514,8 @@ module tbx_pkt
   logic checks_off;
   assign checks_off = !rst_n;
 
+  localparam int unsigned FRAMES_IN_FLIGHT = 3;
+
   logic                        awaiting_q;
   logic                        awaiting_suppressed_q;
   logic [        SEQ_BITS-1:0] awaiting_seq_q;
@@ -531,8 +533,9 @@ module tbx_pkt
   logic                        frame_end;
   logic                        frame_start;
   logic [ BEAT_INDEX_BITS-1:0] start_final;
-  logic [ BEAT_INDEX_BITS-1:0] final_order_q         [2];
+  logic [ BEAT_INDEX_BITS-1:0] final_order_q         [FRAMES_IN_FLIGHT];
   logic [                 1:0] final_count_q;
+  logic [                 1:0] final_slot;
   logic                        window_started_q;
   logic [        SEQ_BITS-1:0] window_started_seq_q;
   logic                        event_started_q;
@@ -542,36 +545,28 @@ module tbx_pkt
   assign frame_end = accept && axis.tlast;
 
   // Keep the last beat index of the frames between their header and their tlast, oldest first
+  // Three can be in flight, because a three-beat event frame can leave the store while the last
+  // beat of the frame before it still waits in the output queue.
   assign frame_start = rec_first_q || event_head_q;
   assign start_final = rec_first_q ? (tracked ? TRACKED_FINAL : PLAIN_FINAL) : frame_final_q;
+  assign final_slot  = final_count_q - 2'(frame_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      final_order_q[0] <= '0;
-      final_order_q[1] <= '0;
-      final_count_q    <= '0;
+      final_order_q <= '{default: '0};
+      final_count_q <= '0;
     end else begin
-      case ({
-        frame_start, frame_end
-      })
-        2'b10: begin
-          final_order_q[final_count_q[0]] <= start_final;
-          final_count_q <= final_count_q + 1'b1;
+      if (frame_end) begin
+        for (int slot = 0; slot < FRAMES_IN_FLIGHT - 1; slot++) begin
+          final_order_q[slot] <= final_order_q[slot+1];
         end
-        2'b01: begin
-          final_order_q[0] <= final_order_q[1];
-          final_count_q    <= final_count_q - 1'b1;
-        end
-        2'b11: begin
-          if (final_count_q == 2'd1) begin
-            final_order_q[0] <= start_final;
-          end else begin
-            final_order_q[0] <= final_order_q[1];
-            final_order_q[1] <= start_final;
-          end
-        end
-        default: ;
-      endcase
+      end
+
+      if (frame_start && final_slot < 2'(FRAMES_IN_FLIGHT)) begin
+        final_order_q[final_slot] <= start_final;
+      end
+
+      final_count_q <= final_count_q + 2'(frame_start) - 2'(frame_end);
     end
   end
 
@@ -714,8 +709,8 @@ module tbx_pkt
 
   a_frames_in_flight :
   assert property (@(posedge clk) disable iff (checks_off)
-    final_count_q <= 2'd2 && !(frame_start && final_count_q == 2'd2 && !frame_end))
-  else $error("tbx_pkt: more than two frames between header and tlast");
+    frame_start && !frame_end |-> final_count_q < 2'(FRAMES_IN_FLIGHT))
+  else $error("tbx_pkt: more than three frames between header and tlast");
 
   a_frame_event :
   assert property (@(posedge clk) disable iff (checks_off) frame_event == $past(

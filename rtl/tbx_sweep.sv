@@ -174,8 +174,9 @@ module tbx_sweep
       running |-> windows != '0 && steps != '0 && index <= steps)
   else $error("tbx_sweep: step count or window count out of range");
 
+  // Leave the reduced step out while it is reduced for the N of a new GO
   a_offset_below_n :
-  assert property (@(posedge clk) disable iff (checks_off) offset < n && step_mod < n)
+  assert property (@(posedge clk) disable iff (checks_off) offset < n && (reducing || step_mod < n))
   else $error("tbx_sweep: offset not below N");
 
   a_landed_armed :
