@@ -47,10 +47,18 @@ synth-product:
 
 synth-small:
 	@mkdir -p $(SYNTH_DIR)/small
-	THREADS=$(FLOW_THREADS) $(SYNTH_TOOL) tools/synth.tcl $(SMALL_F) $(SYNTH_DIR)/small keep stages 2>&1 | tee $(SYNTH_DIR)/small/synth.log; \
-	  exit $${PIPESTATUS[0]}
+	THREADS=$(FLOW_THREADS) KEEP_UNITS="$(PNR_UNITS)" $(SYNTH_TOOL) tools/synth.tcl $(SMALL_F) $(SYNTH_DIR)/small keep stages 2>&1 \
+	  | tee $(SYNTH_DIR)/small/synth.log; exit $${PIPESTATUS[0]}
 	@cat $(SYNTH_DIR)/small/summary.rpt
 	@$(call SYNTH_CHECK,small)
+	@$(call UNIT_CHECK,$(PNR_UNITS))
+
+# Fail when a layout unit is not a module of the 64-tone netlist
+UNIT_CHECK = missing=""; for unit in $(1); do \
+    grep -q "^module $$unit(" $(PNR_NETLIST) || missing="$$missing $$unit"; \
+  done; \
+  if [ -n "$$missing" ]; then echo "flow: FAIL layout units that are no module of $(PNR_NETLIST):$$missing"; exit 1; fi; \
+  echo "flow: $(words $(1)) layout units are modules of the 64-tone netlist"
 
 $(PNR_NETLIST):
 	$(MAKE) synth-small
@@ -70,6 +78,7 @@ pnr: $(PNR_NETLIST)
 # Start the flow from the gate netlist, skipping its own synthesis
 pnr-%: $(PNR_NETLIST)
 	@echo "pnr: $* from $(PNR_NETLIST)"
+	@$(call UNIT_CHECK,$*)
 	rm -rf $(foreach kind,results logs reports objects,$(PNR_DIR)/$(kind)/asap7/tbx/$*)
 	@mkdir -p $(PNR_DIR)/results/asap7/tbx/$* $(PNR_DIR)/logs/asap7/tbx/$*
 	cp $(PNR_NETLIST) $(PNR_DIR)/results/asap7/tbx/$*/1_2_yosys.v

@@ -21,11 +21,14 @@ set read_options {}
 foreach name $defines { lappend read_options -define $name }
 set_design_rules -same_polarity
 read_rtl -top tbx_top {*}$read_options {*}$sources
-# Keep each unit with the ports of its source, so that it can be laid out alone
+# Keep each layout unit with the ports of its source, so that it can be laid out alone
+# Take the units from the flow's own list, so that the two cannot part.
 if {"keep" in $options} {
-  set_keep_hierarchy -ports {tbx_reset_sync tbx_regs tbx_time tbx_tone tbx_csum tbx_synth
-                             tbx_adcfe tbx_anly tbx_demod tbx_track tbx_pulse tbx_event
-                             tbx_qmon tbx_pkt}
+  if {![info exists ::env(KEEP_UNITS)] || [llength $::env(KEEP_UNITS)] == 0} {
+    error "synth: keep asks for the layout units in KEEP_UNITS"
+  }
+  puts "synth: keeping [llength $::env(KEEP_UNITS)] units: $::env(KEEP_UNITS)"
+  set_keep_hierarchy -ports $::env(KEEP_UNITS)
 }
 link_design tbx_top
 read_sdc syn/constraints.sdc
