@@ -17,7 +17,7 @@ Tones, lanes and channels
 
 The block has T tones (T = 1,024 in the product, 64 in the reduced build) and 16 channels. Each channel has T / 16 tone slots. Tone t sits in channel c = t div (T / 16). Lane l (0 to T/2 - 1) serves tones 2l and 2l + 1, which are always in the same channel. Channel c is centred at c x 112.5 MHz. Channels 8 to 15 are the negative half, so channel 15 is centred at -112.5 MHz.
 
-Each tone has a frequency word w, a phase offset o (16 bits), an amplitude shift a (0 to 7) and an enable bit, taken from the active bank of the tone table when a change lands. The word is used modulo the window length N, so its offset from the channel centre is (w mod N) / N x 225 MHz, taken modulo 225 MHz.
+Each tone has a frequency word w, a phase offset o (16 bits), an amplitude shift a (0 to 7) and an enable bit, taken from the active bank of the tone table when a change lands. Until the first landing after reset every tone has all fields zero. The word is used modulo the window length N, so its offset from the channel centre is (w mod N) / N x 225 MHz, taken modulo 225 MHz.
 
 Phase accumulator
 -----------------
@@ -56,14 +56,99 @@ For each channel c and generator index g, the sum S_c[g] adds the lane values of
 
 * X_c[g] = sat16(S_c[g] >>> h), separately for the real and imaginary part.
 
-X_c[g] is clipped when either part saturates. One csum clip event is counted for every generator index at which any channel is clipped. The event of index g is counted in the second cycle of channel sample g + 9. An event whose counting cycle lies in channel samples 0 to 63 after reset, or from cycle t_L of a counter load until the first cycle of channel sample m0 + 64 (see Counter load), is not counted. When a load shortens channel sample g + 9 to one cycle, index g has no counting cycle and its event is not counted.
+X_c[g] is clipped when either part saturates. One csum clip event is counted for every generator index at which any channel is clipped. The event of index g is decided in the second cycle of channel sample g + 9 and counted in the cycle after it. An event whose decision cycle lies in channel samples 0 to 63 after reset, or from cycle t_L of a counter load until the first cycle of channel sample m0 + 64 (see Counter load), is not counted. When a load shortens channel sample g + 9 to one cycle, index g has no decision cycle and its event is not counted.
 
 The shift h in force for each generator index follows the rules in Settings changes below.
 
 Synthesis bank
 --------------
 
-The prototype g[0..127] is a table of 16-bit signed coefficients in the generated coefficient package. Its sum is close to 2^17. The same table serves both banks.
+The prototype g[0..127] is a table of 16-bit signed coefficients in the generated coefficient package. Its sum is close to 2^17. The same table serves both banks. The table below gives g[0] to g[63], and g[127 - i] = g[i].
+
+.. list-table:: Prototype coefficients g[i], i = 0 to 63
+   :header-rows: 1
+
+   * - i
+     - i + 0
+     - i + 1
+     - i + 2
+     - i + 3
+     - i + 4
+     - i + 5
+     - i + 6
+     - i + 7
+   * - 0
+     - -1
+     - 4
+     - 8
+     - 15
+     - 25
+     - 37
+     - 49
+     - 59
+   * - 8
+     - 66
+     - 67
+     - 59
+     - 40
+     - 11
+     - -27
+     - -70
+     - -114
+   * - 16
+     - -150
+     - -172
+     - -173
+     - -147
+     - -93
+     - -13
+     - 86
+     - 192
+   * - 24
+     - 290
+     - 362
+     - 393
+     - 369
+     - 285
+     - 141
+     - -51
+     - -268
+   * - 32
+     - -482
+     - -659
+     - -766
+     - -773
+     - -662
+     - -432
+     - -98
+     - 307
+   * - 40
+     - 731
+     - 1,112
+     - 1,387
+     - 1,494
+     - 1,389
+     - 1,052
+     - 495
+     - -238
+   * - 48
+     - -1,067
+     - -1,886
+     - -2,571
+     - -2,994
+     - -3,035
+     - -2,606
+     - -1,655
+     - -183
+   * - 56
+     - 1,756
+     - 4,051
+     - 6,550
+     - 9,065
+     - 11,395
+     - 13,346
+     - 14,751
+     - 15,486
 
 For each generator index M the bank first rotates the channels: X'_c = X_c[M] when c x M is even and -X_c[M] when it is odd. It then takes the 16-point transform F below of X', and
 
@@ -73,7 +158,7 @@ The output sample n = 8M + r (r = 0 to 7) is
 
 * y[n] = sat16(rnd(sum over i = 0..15 of g[r + 8i] x v_(M-i)[(r + 8i) mod 16], 14)).
 
-v of an index before the first running channel sample is zero, because idle lanes give zero. A synth clip event belongs to generator index M when any part of any v_M[p] saturates or any part of y[8M] to y[8M+7] saturates. One synth clip event is counted for every index with such an event. The event of index M is counted in the second cycle of channel sample M + 17, under the same rules as a csum clip event.
+v of an index before the first running channel sample is zero, because idle lanes give zero. A synth clip event belongs to generator index M when any part of any v_M[p] saturates or any part of y[8M] to y[8M+7] saturates. One synth clip event is counted for every index with such an event. The event of index M is decided in the second cycle of channel sample M + 17 and counted in the cycle after it, under the same rules as a csum clip event.
 
 Transform
 ---------
@@ -93,7 +178,7 @@ The DAC word in the cycle with counter C carries y[C + i - 8 x 17] in lane i, wh
 
 The loopback tap presents the DAC word one channel sample (2 cycles) later to the front end. The front end's input sample with counter C + i is therefore
 
-* from the loopback: y[C + i - 8 x 18]
+* from the loopback: y[C + i - 8 x 18], except in cycles t_L and t_L + 1 of a counter load, which carry the DAC words of cycles t_L - 2 and t_L - 1
 * from the ADC port: the ADC word of the cycle with counter C, lane i.
 
 Front end
@@ -159,11 +244,11 @@ Windows are sequenced on the generator index. The sequencer is idle after reset,
 
 Commands and changes are decided COMMAND_LEAD = 4 channel samples ahead. For an APB access that completes in a cycle of channel sample m, its decision index is m + 4.
 
-* Start while idle: the first window starts at the decision index, with start alone in the sideband. The datapath is not reset, so the first start after reset is deferred to generator index 64 if its decision index is lower. By then every pipeline between the lanes and the demodulators holds the zeros of the idle lanes.
+* Start while idle: the first window starts at the decision index, with start alone in the sideband. The engine is running from the cycle after an accepted START. The datapath is not reset, so the first start after reset is deferred to generator index 64 if its decision index is lower. By then every pipeline between the lanes and the demodulators holds the zeros of the idle lanes.
 * Start while running (restart): a new window starts at the decision index. If that index is the boundary of the running window, the sideband carries finish and start and the running window completes. Otherwise it carries abort and start and the running window is discarded.
 * Stop while running: the running window ends at its next boundary at or after the decision index, which carries finish alone. The engine is stopping until the demodulators have seen that finish, and is idle from demodulator index b + D + 3 on, where b is the boundary.
 * Stop while idle or stopping: ignored.
-* Start while stopping, or while the previous start's marker is in flight, is rejected. The marker is in flight while m <= s + D + 2, where s is the index of the previous start or restart.
+* Start while stopping, or while the previous start's marker is in flight, is rejected. The marker is in flight while m <= s + D + 2, where s is the index of the last start from idle, restart or PPS start (a boundary does not count).
 
 A change (bank swap, new N, or both, or a sweep step) lands at the first window start at or after the decision index of the cycle in which its staging pass completes. At that start the lanes switch to the staged parameters, the new N applies to the window that begins there, the active bank flips for a swap, and the epoch increments. Cycles are counted from the first cycle after reset, which is cycle 0. The clear pass writes entry k of both banks in cycle k. The staging pass of a commit completed in cycle t0 reads tone k in cycle t_s + k, where t_s = max(t0 + 1, T), and completes in cycle t_s + T + 40, the cycle whose decision index decides the landing.
 
@@ -278,7 +363,7 @@ A frame has 2 + 9T/16 + 1 beats (579 at 1,024 tones, 39 at 64). The CRC is the I
 
 This is record format 0. While the tracking loop is on, frames use record format 1, which is given under Resonance tracking. A frame of record format 0 always carries bit 7 as zero.
 
-The output path holds one frame in its FIFO. A frame is started only when every beat of the frame before it has left the FIFO, whatever the formats of the two frames, so a started frame always completes. Up to four beats of the earlier frame can then still wait for ``tready`` in the output register and its queue. A completed window whose frame has not started when the next window completes is dropped whole and counted, and its sequence number is not sent.
+The output path holds one frame in its FIFO. A frame is started only when every beat of the frame before it has left the FIFO, whatever the formats of the two frames, so a started frame always completes. Up to four beats of earlier frames, of two frames when the one before is a three-beat event frame, can then still wait for ``tready`` in the output register and its queue. A completed window whose frame has not started by cycle t_r of the next window's drain (a frame taken in that cycle is not dropped) is dropped whole and counted, and its sequence number is not sent.
 
 PPS alignment
 -------------
@@ -323,8 +408,8 @@ When the load changes C mod 8, the channel sample that ends at t_L lasts one cyc
 * Every window whose descriptor was recorded before t_L and whose finish or abort has not reached the demodulators before t_L is discarded. It receives no sequence number and its descriptor is dropped. ``ABORTS`` counts each such window, one per cycle from t_L + 1.
 * The demodulators ignore the whole sideband (finish, start, abort and clip) at demodulator indices m0 to m0 + D + 31 on the new scale. This covers every marker still in the tone pipeline and the reference delay, and the clip bits of the banks' transient.
 * A completed window whose flags are still open at t_L carries the reconfiguration flag. Windows whose finish reached the demodulators before t_L are otherwise unaffected.
-* The datapath settles again after the load as it does after reset. From cycle t_L until the first cycle of channel sample m0 + 64 the DAC port drives zero and no csum or synth clip event is counted, so the old samples still in the channel sums and the synthesis bank never reach the port. The DAC port then carries the zeros of the idle lanes until the first window's samples, which appear from C = T0 + 8 x 81. A clip event whose counting cycle (see Channel sum and Synthesis bank) comes before t_L is counted as usual.
-* The front end skips the DC update of the channel sample that contains cycle t_L - 1, whatever its length, so a channel sample shortened by the load never reaches the estimate. Channel sample m0 is corrected with the estimate that corrected that channel sample, and the updates go on from m0 as usual.
+* The datapath settles again after the load as it does after reset. From cycle t_L until the first cycle of channel sample m0 + 64 the DAC port drives zero and no csum or synth clip event decided in that span is counted, so the old samples still in the channel sums and the synthesis bank never reach the port. The DAC port then carries the zeros of the idle lanes until the first window's samples, which appear from C = T0 + 8 x 81. A clip event whose decision cycle (see Channel sum and Synthesis bank) comes before t_L is counted as usual.
+* The front end skips the DC update of the channel sample that contains cycle t_L - 1, whatever its length, so a channel sample shortened by the load never reaches the estimate. Channel sample m0 is corrected with the estimate that corrected that channel sample, and the updates go on from m0 as usual. A front-end landing still waiting for channel sample s + D - 10 at a load applies after D - 10 elapsed channel samples, counted through the load.
 
 Chips fed the same PPS, program and ADC samples therefore drive the same DAC words from cycle t_L on, whichever cycle their resets were released in, and send the same frames when their DC estimates agree at the load (DC removal disabled, or frozen at the same value).
 
@@ -394,7 +479,7 @@ A record is flagged when e_I > k^2 x v_I or e_Q > k^2 x v_Q, with both products 
 Pipeline and state memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The monitor is a fixed pipeline of 10 stages. Stage 1 registers the record, looks up the fresh bit and reads the tone's state. Stage 2 registers the state. Stages 3 to 9 compute d, e, the products, the comparison and the updates, and stage 10 drives the record out and writes the new state back. Every multiply is split into registered 8 x 8 partial products: e from the bytes of |d| (four squares and six cross products), and k^2 x v from eight products of k^2 with the bytes of v. The sums for the comparison and the variance update are kept as carry-save rows and added in three pieces over stages 6 to 8.
+The monitor is a fixed pipeline of 10 stages. Stage 1 registers the record, looks up the fresh bit and reads the tone's state. Stage 2 registers the state. Stages 3 to 9 compute d, e, the products, the comparison and the updates, and stage 10 drives the record out and writes the new state back. Every multiply is split into registered 8 x 8 partial products: e from the bytes of \|d\| (four squares and six cross products), and k^2 x v from eight products of k^2 with the bytes of v. The sums for the comparison and the variance update are kept as carry-save rows and added in three pieces over stages 6 to 8.
 
 The state of a tone (both means and variances, w and f, 222 bits) is one word in a single-port RAM. Even tones are in one bank and odd tones in the other, at address t div 2. The write-back of a tone comes 9 cycles after its read. Because 9 is odd and the records of a frame are contiguous, the read of tone t and the write-back of tone t - 9 are always in different banks. A frame can start fewer than 9 cycles after the previous frame ended, and when the gap is odd its first reads meet the last write-backs of the previous frame in the same bank. Such a write-back waits for one cycle in a holding register of its bank. The bank is free in the next cycle, because the next read and the next write-back both go to the other bank. A tone's next record enters at least T cycles (T >= 64) after the previous one, after its write-back, so no forwarding is needed. Records that leave the state unchanged do not write.
 
@@ -488,7 +573,7 @@ With I and Q of the record, p the offset in force, and the settings S (scale shi
 
 1. zs = (sat16(I >>> S), sat16(Q >>> S)).
 2. e = sat16(rnd(re(eta_t) x im(zs) + im(eta_t) x re(zs), 14)). This is Im(eta_t x zs), formed exactly, in 1/256 bin of detuning of the tone below its resonance.
-3. The record is usable when the tone's loop is enabled, bits 0 to 3 of its flag byte are clear (over-range, clip, reconfiguration, saturation), it does not carry bit 7, it is not a pulse record (see Photon-pulse capture), and |e| <= L.
+3. The record is usable when the tone's loop is enabled, bits 0 to 3 of its flag byte are clear (over-range, clip, reconfiguration, saturation), it does not carry bit 7, it is not a pulse record (see Photon-pulse capture), and \|e\| <= L.
 4. A record that fails only the last test is an outlier. It is counted in ``TRACK_OUTLIERS`` and r_t = min(r_t + 1, 255). When R is not zero and r_t >= R, the record is taken anyway: it is counted in ``TRACK_REACQUIRES``, r_t = 0, and f_t is re-seeded as f_t = clamp(256 p + e). Otherwise the outlier changes nothing else.
 5. A usable record sets r_t = 0 and f_t = clamp(f_t + rnd(256 p + e - f_t, G)).
 6. A record that fails any other test changes nothing.
@@ -503,11 +588,11 @@ A window is decided when it is measured, its mode is RUN, and no tracking change
 For each tone t of a decided window whose record was usable or taken by step 4, with f = f_t after the update:
 
 * n = (f + 128) >>> 8, the bin nearest to f,
-* when |f - 256 p_t| > 128 + H, a_t = p_t + min(max(n - p_t, -M), M), and otherwise a_t = p_t.
+* when \|f - 256 p_t\| > 128 + H, a_t = p_t + min(max(n - p_t, -M), M), and otherwise a_t = p_t.
 
 Every other tone keeps a_t = p_t. The window moves a tone when any a_t differs from p_t.
 
-Because f_t lies within 256 B, |a_t| never exceeds B (or its earlier value, when B is lowered), and B is at most 1,023, so |a_t| < N always.
+Because f_t lies within 256 B, \|a_t\| never exceeds B (or its earlier value, when B is lowered), and B is at most 1,023, so \|a_t\| < N always.
 
 Tracking pass and landing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -613,7 +698,7 @@ Per-tone rules
 Each drained window with capture on passes every tone's record through the rules below, once, in the tone's current phase. A window with capture off changes no capture state, apart from a clearing (below).
 
 1. WARMUP: a usable record with c_t = 0 seeds the baseline, b_t = m x 2^12. A usable record with c_t > 0 updates it, b_t = b_t + rnd(m x 2^12 - b_t, G_b). Either way c_t = c_t + 1, and when c_t reaches W, or exceeds it after W was lowered, the tone goes to IDLE with c_t = 0. An unusable record changes nothing. No record triggers during warm-up.
-2. IDLE: a usable record with d > T_t triggers a pulse. The tone goes to ACTIVE with c_t = 1, trigger sequence number = the low 16 bits of the window's sequence number, peak = min(d, 65,535), peak position 0, area = d, and the flagged and retuned bits clear, and a trigger is counted. Any other usable record updates the baseline as in rule 1. An unusable record changes nothing.
+2. IDLE: a usable record with d > T_t triggers a pulse. The tone goes to ACTIVE with c_t = 1, trigger sequence number = the low 16 bits of the window's sequence number, peak = min(d, 65,535), peak position 0, area = d, and the flagged and retuned bits clear, and a trigger is counted. Any other usable record updates the baseline, b_t = b_t + rnd(m x 2^12 - b_t, G_b), and c_t stays 0. An unusable record changes nothing.
 3. ACTIVE: every record, usable or not, gives the length n = c_t + 1. A usable record with d > (T_t >> R) adds d to the area (saturating at 2^32 - 1), and when d is greater than the peak, the peak becomes min(d, 65,535) and the peak position n - 1. An unusable record sets the flagged bit when any of bits 0 to 3 of its flag byte is set and the retuned bit when it carries bit 7. Then the pulse ends when the record is usable with d <= (T_t >> R), or otherwise when n >= L (the event is then truncated, and n exceeds L only after L was lowered). A record that ends the pulse below T_t >> R is therefore not truncated, even at n = L. Otherwise c_t = n and the tone stays ACTIVE.
 4. End: the pulse is sent as an event with length n. After a truncated pulse the tone goes to WARMUP with c_t = 0 and a truncation is counted, so a lasting step of the resonance gets a new baseline instead of triggering for ever. Otherwise it goes to HOLDOFF with c_t = H, or to IDLE when H = 0.
 5. HOLDOFF: every record gives c_t = c_t - 1, and the tone goes to IDLE when c_t reaches 0.
@@ -625,7 +710,7 @@ Pulse records
 
 A record is a pulse record when its tone is ACTIVE or in HOLDOFF as the record arrives, or when it triggers. The trigger record, every record of the pulse including the one that ends it, and the H hold-off records are pulse records. Records in WARMUP are not.
 
-The tracking loop neither uses a pulse record nor counts it as an outlier. In step 3 of Measurement under Resonance tracking, a pulse record is not usable and not an outlier, whatever |e| is, so a pulse never moves a tone, never counts toward a re-acquisition and never changes f_t. The pulse bit travels with the record to the quality monitor, which treats a pulse record like a record with bit 7 (see Records under Quality monitor statistics): no update, no glitch decision, no substitution, and the tone's re-seed bit is set. The pulse bit is not sent in the frames.
+The tracking loop neither uses a pulse record nor counts it as an outlier. In step 3 of Measurement under Resonance tracking, a pulse record is not usable and not an outlier, whatever \|e\| is, so a pulse never moves a tone, never counts toward a re-acquisition and never changes f_t. The pulse bit travels with the record to the quality monitor, which treats a pulse record like a record with bit 7 (see Records under Quality monitor statistics): no update, no glitch decision, no substitution, and the tone's re-seed bit is set. The pulse bit is not sent in the frames.
 
 With capture off for a window, no record of it is a pulse record.
 
@@ -707,7 +792,7 @@ Output order
 
 The window frames keep the rules of Frames. Every frame, of either kind, starts only when every beat of the frame before it has left the frame FIFO, so a started frame always completes. An event frame can start from cycle t_r + 1 of its window. Frames leave in window order, and for one window the window frame goes before the event frame: when the next frame is chosen, the waiting frame with the lower sequence number goes first, and a window frame goes before an event frame of the same sequence number.
 
-While the output select of a window is EVENTS, its window frame is suppressed. The quality monitor still processes the window's records, so its statistics stay current, but no beat of the window frame enters the FIFO. A suppressed window frame is not a drop and is not counted in ``DROPS``. A window frame and its event frame keep their own drop rules and counters, so the sequence numbers of each kind are contiguous apart from counted drops and, for window frames in EVENTS mode, suppressed windows.
+While the output select of a window is EVENTS, its window frame is suppressed. The quality monitor still processes the window's records, so its statistics stay current, but no beat of the window frame enters the FIFO. A suppressed window frame is read into the monitor from cycle t_r + 1, as soon as the records of the frame before it have passed. A suppressed window frame is not a drop and is not counted in ``DROPS``. A window frame and its event frame keep their own drop rules and counters, so the sequence numbers of each kind are contiguous apart from counted drops and, for window frames in EVENTS mode, suppressed windows.
 
 At N = 1,024 and 50% random ready, with up to 64 events a window, an event frame leaves before the next window frame can start, so the output-path target holds in BOTH mode. An event frame's last beat then leaves within about 2,400 cycles of its window's end at the demodulators. Above about 200 events a window in BOTH mode with record format 1, frames are dropped and counted.
 
@@ -742,12 +827,12 @@ In SQUARE mode the lane forms tone t from the angle theta of Phase accumulator (
 
 The lane value is (I x 2^(7-a), Q x 2^(7-a)) when the tone is enabled and the generator runs, and zero otherwise, as for a CORDIC tone, and sc and ss are the tone's reference signs whether or not the tone is enabled. So each tone's generator still supplies its own reference, and the demodulators work as in Demodulation. The duty is exactly 50%, since theta[15] and theta[15] xor theta[14] are each set for half of the angles. Values and signs of both modes leave the lanes at the same stage, so the mode in force for generator index g applies to every tone at g, and a switch lands on one channel sample in every lane.
 
-A square wave of level L has a fundamental of amplitude 4L/pi = 30.6 against the CORDIC's 31 (-0.12 dB), and harmonics of order -3, +5, -7, ... (complex, relative to the tone's frequency) with 1/|n| of the fundamental's amplitude. For the same fundamental it carries pi^2/8 (0.9 dB) more power than a sine, and with L = 24 against the CORDIC's amplitude it carries 0.79 dB more per tone. Demodulated by its own reference a square tone gives 2L per sample in a flat channel, of which only 8/pi^2 comes from its own frequency.
+A square wave of level L has a fundamental of amplitude 4L/pi = 30.6 against the CORDIC's 31 (-0.12 dB), and harmonics of order -3, +5, -7, ... (complex, relative to the tone's frequency) with 1/\|n\| of the fundamental's amplitude. For the same fundamental it carries pi^2/8 (0.9 dB) more power than a sine, and with L = 24 against the CORDIC's amplitude it carries 0.79 dB more per tone. Demodulated by its own reference a square tone gives 2L per sample in a flat channel, of which only 8/pi^2 comes from its own frequency.
 
 Square-mode tone sets
 ~~~~~~~~~~~~~~~~~~~~~
 
-Square excitation demodulated by a square reference couples tone A into tone B whenever n w_A = m w_B (mod N) for an excitation harmonic n of A and a reference harmonic m of B (n, m in 1, -3, 5, -7, ...), with weight 1/|n m|. Tone B sees tone A when A sits in B's channel or in a neighbouring channel, where the 2x-oversampled banks map A's word w to w + N/2. A square-mode tone set is free of collisions when no such pair with |n m| <= 15 meets for any two tones (A = B included, for n different from m), taking A's word as it is and, for the tones of the two neighbouring channels, plus N/2, all modulo N. This covers the rule of the first release (n = 1 or m = 1) and the pairs it missed, such as (3, 3) and (3, 5). A pair that meets adds a fixed pickup, a bias in B's I and Q, but no noise.
+Square excitation demodulated by a square reference couples tone A into tone B whenever n w_A = m w_B (mod N) for an excitation harmonic n of A and a reference harmonic m of B (n, m in 1, -3, 5, -7, ...), with weight 1/\|n m\|. Tone B sees tone A when A sits in B's channel or in a neighbouring channel, where the 2x-oversampled banks map A's word w to w + N/2. A square-mode tone set is free of collisions when no such pair with \|n m\| <= 15 meets for any two tones (A = B included, for n different from m), taking A's word as it is and, for the tones of the two neighbouring channels, plus N/2, all modulo N. This covers the rule of the first release (n = 1 or m = 1) and the pairs it missed, such as (3, 3) and (3, 5). A pair that meets adds a fixed pickup, a bias in B's I and Q, but no noise.
 
 A tone's own harmonics also leave the chip at other RF frequencies, where they can fall inside another resonator's line and come back into the tone's I and Q with weight up to 1/9. No rule on the words removes that crosstalk. It is a limitation of square mode.
 
@@ -773,14 +858,14 @@ Crest meter
 
 The crest meter (``tbx_crest``) watches the synthesis bank's output. The window that starts at generator index s with length N covers the output samples y[8s] to y[8(s + N) - 1], the 8N samples that come from generator indices s to s + N - 1 (Synthesis bank), which the DAC port carries in channel samples s + 17 to s + N + 16. For each window the meter forms, with yr[n] the value of Synthesis bank before the output saturation (yr[n] = rnd(sum over i of g[r + 8i] x v_(M-i)[(r + 8i) mod 16], 14), so y[n] = sat16(yr[n]) part by part):
 
-* the peak P, the largest of |re(yr[n])| and |im(yr[n])| over the window, a 20-bit unsigned number, so a peak beyond full scale is seen,
+* the peak P, the largest of \|re(yr[n])\| and \|im(yr[n])\| over the window, a 20-bit unsigned number, so a peak beyond full scale is seen,
 * the power E, the sum over the window of re(y[n])^2 + im(y[n])^2 of the saturated DAC words, a 50-bit unsigned number, exact for every legal N (8 x 65,534 x 2 x 2^30 is below 2^50),
 * the saturated DAC samples D_s, the number of samples n of the window at which re(yr[n]) or im(yr[n]) lies outside the 16-bit range,
 * the channel-sum saturations C_s, the number of generator indices g from s to s + N - 1 at which any channel X_c[g] is clipped (Channel sum).
 
 The sum D_s + C_s is the window's saturations. A saturation of v inside the synthesis bank (Synthesis bank) is not among them: it trims the samples yr, and so the peak, without being counted, and only the synth clip events (``SYNTH_CLIPS``) show it. Choose amplitudes and headroom at which v does not saturate when you compare plans by the meter. The per-component crest factor of the window is P / sqrt(E / (2 x 8N)), which the host computes.
 
-A window is reported when its finish (a boundary or a stop's boundary, or a restart at the boundary) follows its start with no abort between them. The report of the window is its report cycle, the second cycle of channel sample s + N + 23. At the end of that cycle the meter's registers take P, E, D_s, C_s and the window's timestamp (bits [31:0] of the descriptor's timestamp, the counter C in the first cycle of channel sample s), so a read that completes in the report cycle returns the previous window's values and a read from the first cycle of channel sample s + N + 24 on returns the new ones. A window discarded by a restart that is not at its boundary (an abort) is not reported, and neither is any window that has not been reported by a counter load's cycle t_L, nor one that starts before t_L and would end after it. A stop lets the running window end at its boundary, so that window is reported. The DAC port's zeros after a load, and the idle lanes' zeros, never belong to a reported window.
+A window is reported when its finish (a boundary or a stop's boundary, or a restart at the boundary) follows its start with no abort between them. The report of the window is its report cycle, the second cycle of channel sample s + N + 23. At the end of that cycle the meter's registers take P, E, D_s, C_s and the window's timestamp (bits [31:0] of the descriptor's timestamp, the counter C in the first cycle of channel sample s), so a read that completes in the report cycle returns the previous window's values and a read from the first cycle of channel sample s + N + 24 on returns the new ones. A window discarded by a restart that is not at its boundary (an abort) is not reported, and neither is any window that has not been reported in or before a counter load's cycle t_L, nor one that starts before t_L and would end after it. A stop lets the running window end at its boundary, so that window is reported. The DAC port's zeros after a load, and the idle lanes' zeros, never belong to a reported window.
 
 At each report the sticky maximum peak takes max(sticky, P). A write of ``CREST_MAX_PEAK`` sets it to zero. A write that completes in the report cycle and the report take effect together, so the sticky peak then reads P. A report with P above the peak limit (``CREST_LIMIT``, as in force before a write of it in the same cycle) increments ``CREST_OVERS`` and sets the sticky status bit OVER in ``CREST_STATUS``. Every report increments ``CREST_WINDOWS``. The reset values are zero for the results, the sticky peak and the counters, and 32,767 for the limit, so that by default a window counts when its peak lies beyond full scale.
 
