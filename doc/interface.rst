@@ -97,7 +97,7 @@ Reset
 
 While ``rst_n`` is low, and for the two cycles of the synchronizer after it rises, the block is in reset. ``pready`` is then low, so an APB transfer waits and no port accepts a transfer while the logic behind it is in reset. ``axis_tvalid`` is low, ``dac_data`` is zero and ``adc_data`` is ignored. An APB transfer that has not completed when ``rst_n`` falls is lost, so repeat it after reset, and a frame in progress on AXI4-Stream is cut off. The block has one clock and one reset, so there is no partial reset.
 
-Reset clears every register, counter, pointer and state machine. The datapath registers are not reset, and the first window after reset therefore starts no earlier than generator index 64, as the datapath chapter states. After reset a clear pass writes every entry of both tone-table banks to zero, which is a disabled tone. Table accesses wait for it. Register accesses complete from the first cycle after reset.
+Reset clears every register, counter, pointer and state machine. The datapath registers are not reset, and the first window after reset therefore starts no earlier than generator index 64, as the datapath chapter states. After reset a clear pass writes every entry of both tone-table banks to zero, which is a disabled tone. Register accesses complete from the first cycle after reset, and table accesses wait as described under Tone table.
 
 APB behaviour
 -------------
@@ -228,12 +228,12 @@ Register map
      - ``DC_RE``
      - RO
      - 0
-     - DC estimate e of the real part
+     - DC estimate e of the real part; a read that completes in channel sample m returns e(m - 3)
    * - 0x040
      - ``DC_IM``
      - RO
      - 0
-     - DC estimate e of the imaginary part
+     - DC estimate e of the imaginary part; a read that completes in channel sample m returns e(m - 3)
    * - 0x044
      - ``COUNT_LO``
      - RO
@@ -342,9 +342,9 @@ Entry k of bank b sits at 0x8000 + 0x2000 b + 8k, for k below the tone count. Ot
    * - 1
      - [2:0] amplitude shift a, [4] enable
 
-The entry is one RAM word, so you write it as a pair. A write of word 0 is held in a register and completes at once. A write of word 1 writes the whole entry with the word 0 last written, and waits for the RAM. A read of either word reads the RAM and waits for it. A word 1 write completes in the first cycle in which its bank is free, and a read completes two cycles after it. Word 1 reads as zero outside its two fields. The rules for table writes below apply to both words, so a rejected word 0 write leaves the held word unchanged.
+The entry is one RAM word, so you write it as a pair. A write of word 0 is held in a register and completes at once. A write of word 1 writes the whole entry with the word 0 last written, and waits for the RAM. A read of either word reads the RAM and waits for it. A word 1 write completes in the first cycle in which its bank is free, and a read completes two cycles after it. Word 1 reads as zero outside its two fields. The rules for table writes below apply to both words, so a rejected word 0 write leaves the held word unchanged. A rejected table write completes at once.
 
-You write the shadow bank, which is the bank that ``STATUS`` does not name as active, and you can read both. The staging pass has priority on the bank it reads. The pass holds that bank while it reads it, from the commit to cycle t_s + T - 1 (the datapath chapter defines t_s), and a table access to that bank waits until then. The clear pass after reset holds every table access for T cycles, so the first table access can complete in cycle T. A table access never waits more than 2T - 1 cycles. That longest wait happens right after reset, when a commit during the clear pass starts its staging pass as soon as the clear pass ends.
+You write the shadow bank, which is the bank that ``STATUS`` does not name as active, and you can read both. The staging pass has priority on the bank it reads. The pass holds that bank in the T cycles in which it reads it, from its read of tone 0 (cycle t_s for a commit), and a table access to that bank waits until they end (the datapath chapter defines t_s). The clear pass after reset holds every table access except a word 0 write for T cycles, so the first other table access can complete in cycle T. A table access never waits more than 2T - 1 cycles. That longest wait happens right after reset, when a commit during the clear pass starts its staging pass as soon as the clear pass ends.
 
 Quality monitor registers
 -------------------------
@@ -466,7 +466,7 @@ The PPS qualifier and the armed start have their own page at 0x180 to 0x1FF. The
      - 0
      - returns to acquiring after L consecutive misses
 
-The five PPS counters follow the same rules as the counters in the register map. Windows discarded by a counter load are counted in ``ABORTS``. ``PPS_CONTROL`` written with neither bit, and DISARM while no start is armed, are accepted and do nothing. ``PPS_CONFIG`` can be written at any time. A miss limit written while PPS is enabled applies from the next miss, and ENABLE takes effect in the cycle after the write, so a pulse counts only if it begins after that cycle. Write T before you arm, because the load uses the value held when the pulse qualifies.
+The five PPS counters follow the same rules as the counters in the register map. Windows discarded by a counter load are counted in ``ABORTS``. ``PPS_CONTROL`` written with neither bit, and DISARM while no start is armed, are accepted and do nothing. ``PPS_CONFIG`` can be written at any time. A miss limit written while PPS is enabled applies from the next miss, and ENABLE takes effect in the cycle after the write, so a pulse counts only if it begins after the cycle of the write. Write T before you arm, because the load uses the value held when the pulse qualifies.
 
 For two chips to start together, give both the same PPS settings, window length, delay and T, enable PPS, wait until ``PPS_STATUS`` shows locked, and arm both within the same second.
 
@@ -986,7 +986,7 @@ Requests that meet
    * - commit during the clear pass
      - accepted; staging starts when the clear pass ends
    * - table access to the bank that staging reads
-     - waits until the pass ends
+     - waits while the pass reads it
    * - table write to the bank of a pending swap
      - rejected
    * - start while stopping
@@ -1028,7 +1028,7 @@ Requests that meet
    * - counter load while windows run, or while completed frames wait or drain
      - windows not yet finished at the demodulators are discarded and counted in ``ABORTS``; completed windows leave as usual
    * - pulse between the load and the PPS start
-     - qualified by the usual rules against E = T + Tp; the start is not affected
+     - qualified by the usual rules against E = P0 + Tp (see Armed start in the datapath chapter); the start is not affected
    * - ENABLE cleared while a start is armed
      - the start stays armed and is taken by the first pulse that qualifies after PPS is enabled again
    * - ``DELAY`` written while a PPS start is armed and the engine is idle
