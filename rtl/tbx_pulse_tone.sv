@@ -44,10 +44,11 @@ module tbx_pulse_tone
   localparam int unsigned ROUNDED_BITS = BASELINE_BITS - FRACTION_BITS + 1;
   localparam int unsigned DEVIATION_BITS = ROUNDED_BITS + 1;
   localparam int unsigned DIFF_BITS = BASELINE_BITS + 1;
-  localparam int unsigned STEP_BITS = DIFF_BITS + 1;
-  localparam int unsigned SUM_BITS = STEP_BITS + 1;
+  localparam int unsigned STEP_BITS = BASELINE_BITS + 1;
   localparam int unsigned LENGTH_BITS = PULSE_COUNT_BITS + 1;
   localparam int unsigned AREA_HALF = AREA_BITS / 2;
+  localparam int unsigned MOVED_LOW_BITS = BASELINE_BITS / 2;
+  localparam int unsigned MOVED_HIGH_BITS = BASELINE_BITS - MOVED_LOW_BITS;
 
   localparam logic [PEAK_BITS-1:0] PEAK_MAX = '1;
 
@@ -57,85 +58,89 @@ module tbx_pulse_tone
   typedef logic [PULSE_COUNT_BITS-1:0] count_t;
 
   // Tone state carried along
-  baseline_t                           baseline_q       [8:11];
-  capture_phase_e                      phase_q          [8:10];
-  count_t                              count_q          [8:10];
-  logic           [EVENT_SEQ_BITS-1:0] trigger_seq_q    [8:11];
-  logic           [     PEAK_BITS-1:0] peak_q           [8:11];
-  count_t                              peak_pos_q       [8:10];
-  logic           [     AREA_BITS-1:0] area_q           [8:10];
-  logic                                pulse_flagged_q  [8:10];
-  logic                                pulse_retuned_q  [8:10];
-  logic           [THRESHOLD_BITS-1:0] threshold_8;
-  logic           [THRESHOLD_BITS-1:0] end_threshold_8;
-  logic           [THRESHOLD_BITS-1:0] threshold_9;
-  logic           [THRESHOLD_BITS-1:0] end_threshold_9;
-  rounded_t                            rounded_8;
-  rounded_t                            rounded_q        [9:11];
-  logic                                screen_8;
-  logic                                flagged_q        [8:10];
-  logic signed    [  MEASURE_BITS-1:0] meas_q           [9:11];
+  baseline_t                            baseline_q       [8:11];
+  capture_phase_e                       phase_q          [8:10];
+  count_t                               count_q          [8:10];
+  logic           [ EVENT_SEQ_BITS-1:0] trigger_seq_q    [8:11];
+  logic           [      PEAK_BITS-1:0] peak_q           [8:11];
+  count_t                               peak_pos_q       [8:10];
+  logic           [      AREA_BITS-1:0] area_q           [8:10];
+  logic                                 pulse_flagged_q  [8:10];
+  logic                                 pulse_retuned_q  [8:10];
+  logic           [ THRESHOLD_BITS-1:0] threshold_8;
+  logic           [ THRESHOLD_BITS-1:0] end_threshold_8;
+  logic           [ THRESHOLD_BITS-1:0] threshold_9;
+  logic           [ THRESHOLD_BITS-1:0] end_threshold_9;
+  rounded_t                             rounded_8;
+  rounded_t                             rounded_q        [9:11];
+  logic                                 screen_8;
+  logic                                 flagged_q        [8:10];
+  logic signed    [   MEASURE_BITS-1:0] meas_q           [9:11];
 
   // Counts of the record
-  logic           [   LENGTH_BITS-1:0] length_8;
-  count_t                              count_down_8;
-  count_t                              length_9;
-  count_t                              length_10;
-  count_t                              count_down_9;
-  count_t                              count_down_10;
-  logic                                at_length_9;
-  logic                                at_length_10;
-  logic                                warmed_9;
-  logic                                warmed_10;
-  logic                                hold_done_9;
-  logic                                hold_done_10;
+  logic           [    LENGTH_BITS-1:0] length_8;
+  count_t                               count_down_8;
+  count_t                               length_9;
+  count_t                               length_10;
+  count_t                               count_down_9;
+  count_t                               count_down_10;
+  logic                                 at_length_9;
+  logic                                 at_length_10;
+  logic                                 warmed_9;
+  logic                                 warmed_10;
+  logic                                 hold_done_9;
+  logic                                 hold_done_10;
 
   // Deviation and its tests
-  deviation_t                          measured_8;
-  deviation_t                          reference_8;
-  deviation_t                          minuend_8;
-  deviation_t                          subtrahend_8;
-  deviation_t                          deviation_9;
-  deviation_t                          deviation_10;
-  logic signed    [     DIFF_BITS-1:0] target_diff_9;
-  logic signed    [     STEP_BITS-1:0] step_10;
-  logic                                usable_9;
-  logic                                usable_10;
-  logic                                retune_9;
-  logic                                retune_10;
-  logic                                above_start_9;
-  logic                                above_end_10;
-  logic                                above_peak_10;
-  logic           [     PEAK_BITS-1:0] clipped_10;
-  logic           [     PEAK_BITS-1:0] clipped_11;
-  logic                                trigger_10;
+  deviation_t                           measured_8;
+  deviation_t                           reference_8;
+  deviation_t                           minuend_8;
+  deviation_t                           subtrahend_8;
+  deviation_t                           deviation_9;
+  deviation_t                           deviation_10;
+  logic signed    [      DIFF_BITS-1:0] target_diff_9;
+  logic           [      STEP_BITS-1:0] step_10;
+  logic                                 usable_9;
+  logic                                 usable_10;
+  logic                                 retune_9;
+  logic                                 retune_10;
+  logic                                 above_start_9;
+  logic                                 above_end_10;
+  logic                                 above_peak_10;
+  logic           [      PEAK_BITS-1:0] clipped_10;
+  logic           [      PEAK_BITS-1:0] clipped_11;
+  logic                                 trigger_10;
 
   // Decisions
-  logic                                warmup_10;
-  logic                                idle_10;
-  logic                                active_10;
-  logic                                holdoff_10;
-  logic                                ends_clean_10;
-  logic                                ends_long_10;
-  logic                                accumulate_10;
-  logic                                seed_11;
-  logic                                update_11;
-  logic                                new_peak_11;
-  logic                                trigger_11;
-  logic                                ended_11;
-  logic                                truncated_11;
-  count_t                              length_11;
-  capture_phase_e                      phase_11;
-  count_t                              count_11;
-  count_t                              peak_pos_11;
-  logic                                pulse_flagged_11;
-  logic                                pulse_retuned_11;
-  baseline_t                           moved_11;
-  logic           [     AREA_BITS-1:0] area_base_10;
-  logic           [     AREA_BITS-1:0] area_addend_10;
-  logic           [       AREA_HALF:0] area_low_11;
-  logic           [     AREA_HALF-1:0] area_high_11;
-  logic           [     AREA_HALF-1:0] addend_high_11;
+  logic                                 warmup_10;
+  logic                                 idle_10;
+  logic                                 active_10;
+  logic                                 holdoff_10;
+  logic                                 ends_clean_10;
+  logic                                 ends_long_10;
+  logic                                 accumulate_10;
+  logic                                 seed_11;
+  logic                                 update_11;
+  logic                                 new_peak_11;
+  logic                                 trigger_11;
+  logic                                 ended_11;
+  logic                                 truncated_11;
+  count_t                               length_11;
+  capture_phase_e                       phase_11;
+  count_t                               count_11;
+  count_t                               peak_pos_11;
+  logic                                 pulse_flagged_11;
+  logic                                 pulse_retuned_11;
+  logic           [ MOVED_LOW_BITS+1:0] moved_low_10;
+  logic           [ MOVED_LOW_BITS-1:0] moved_low_11;
+  logic                                 moved_carry_11;
+  logic           [MOVED_HIGH_BITS-1:0] step_high_11;
+  logic           [MOVED_HIGH_BITS-1:0] moved_high_11;
+  logic           [      AREA_BITS-1:0] area_base_10;
+  logic           [      AREA_BITS-1:0] area_addend_10;
+  logic           [        AREA_HALF:0] area_low_11;
+  logic           [      AREA_HALF-1:0] area_high_11;
+  logic           [      AREA_HALF-1:0] addend_high_11;
 
   // Stage 7: round the baseline, shift the threshold and count the record
   always_ff @(posedge clk) begin
@@ -224,7 +229,8 @@ module tbx_pulse_tone
     trigger_10 <= capture_on && (phase_q[9] == PHASE_IDLE) && usable_9 && above_start_9;
     pulse_10 <= capture_on && ((phase_q[9] == PHASE_ACTIVE) || (phase_q[9] == PHASE_HOLDOFF)
         || ((phase_q[9] == PHASE_IDLE) && usable_9 && above_start_9));
-    step_10 <= $signed({target_diff_9, 1'b0}) >>> cfg.gain;
+    // Keep only the bits of the step that reach the new baseline
+    step_10 <= STEP_BITS'($signed({target_diff_9, 1'b0}) >>> cfg.gain);
   end
 
   // Stage 10: decide the next phase and count
@@ -263,13 +269,19 @@ module tbx_pulse_tone
     end
   end
 
+  // Stage 10: add the low half of the baseline update
+  // The update (2 b + step + 1) / 2 is added in two halves with a registered carry, like the
+  // area, because the whole add as one chain missed the clock in the 64-tone synthesis.
+  assign moved_low_10 = (MOVED_LOW_BITS + 2)'({baseline_q[10][MOVED_LOW_BITS-1:0], 1'b0})
+      + (MOVED_LOW_BITS + 2)'(step_10[MOVED_LOW_BITS:0]) + (MOVED_LOW_BITS + 2)'(1);
+
   // Stage 10: decide the pulse fields and the baseline update
   always_ff @(posedge clk) begin
     seed_11 <= warmup_10 && usable_10 && (count_q[10] == '0);
     update_11 <= usable_10 && ((warmup_10 && (count_q[10] != '0)) || (idle_10 && !trigger_10));
-    moved_11 <= baseline_t'((SUM_BITS'($signed(
-        {baseline_q[10], 1'b0}
-    )) + SUM_BITS'(step_10) + SUM_BITS'(1)) >>> 1);
+    moved_low_11 <= moved_low_10[MOVED_LOW_BITS:1];
+    moved_carry_11 <= moved_low_10[MOVED_LOW_BITS+1];
+    step_high_11 <= step_10[BASELINE_BITS:MOVED_LOW_BITS+1];
     new_peak_11 <= trigger_10 || (accumulate_10 && above_peak_10);
     clipped_11 <= clipped_10;
     peak_pos_11 <= trigger_10 ? '0 : count_q[10];
@@ -304,6 +316,10 @@ module tbx_pulse_tone
     addend_high_11 <= area_addend_10[AREA_BITS-1:AREA_HALF];
   end
 
+  // Stage 11: carry into the high half of the baseline update
+  assign moved_high_11 = baseline_q[11][BASELINE_BITS-1:MOVED_LOW_BITS] + step_high_11
+      + MOVED_HIGH_BITS'(moved_carry_11);
+
   // Stage 11: carry into the high half of the area and pick the new baseline and peak
   always_ff @(posedge clk) begin
     area_12 <= {
@@ -312,7 +328,7 @@ module tbx_pulse_tone
     if (seed_11) begin
       baseline_12 <= {meas_q[11], FRACTION_BITS'(0)};
     end else if (update_11) begin
-      baseline_12 <= moved_11;
+      baseline_12 <= {moved_high_11, moved_low_11};
     end else begin
       baseline_12 <= baseline_q[11];
     end
