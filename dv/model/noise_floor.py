@@ -25,17 +25,34 @@ MODES = {"sine": 0, "square": 1}
 def read_frames(path, tones):
     """Tone values by sequence number from a file in expected.txt format."""
     frames = {}
+    length = 48 + 9 * tones
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             fields = line.split()
-            if len(fields) != 2:
+            if not fields:
                 continue
-            data = bytes.fromhex(fields[1])
+            try:
+                if len(fields) != 2:
+                    raise ValueError(f"{len(fields)} fields")
+                sequence = int(fields[0])
+                data = bytes.fromhex(fields[1])
+            except ValueError as error:
+                raise SystemExit(f"{path} line {number}: cannot parse ({error})")
+
+            # Leave event frames out, and refuse a window frame of another layout
+            if len(data) > 21 and data[21] == 2:
+                continue
+            if len(data) != length or data[21] != 0:
+                raise SystemExit(f"{path} line {number}: frame of {len(data)} bytes, record format "
+                                 f"{data[21] if len(data) > 21 else '?'}, {length} bytes of format 0 expected")
+            if sequence in frames:
+                raise SystemExit(f"{path} line {number}: window frame {sequence} appears twice")
+
             records = np.frombuffer(data[32:32 + 9 * tones], dtype=np.uint8).reshape(tones, 9)
             values_i = records[:, 0:4].copy().view("<i4").reshape(-1).astype(np.float64)
             values_q = records[:, 4:8].copy().view("<i4").reshape(-1).astype(np.float64)
-            frames[int(fields[0])] = {"values": values_i + 1j * values_q, "flags": data[20],
-                                      "sequence": struct.unpack_from("<I", data, 0)[0]}
+            frames[sequence] = {"values": values_i + 1j * values_q, "flags": data[20],
+                                "sequence": struct.unpack_from("<I", data, 0)[0]}
     return frames
 
 
@@ -52,6 +69,47 @@ def welch_noise(series, segment=SEGMENT):
         spectra.append(np.abs(np.fft.fft(part * taper, axis=1)) ** 2 / np.sum(taper ** 2))
     density = np.mean(spectra, axis=0)
     return density[:, 2:-1].mean(axis=1)
+
+
+def compare_noise(measured, reference, enabled, limit=LIMIT_DB):
+    """Noise of each tone against the float64 chain in dB, and the enabled tones beyond the limit either way."""
+    measured = np.asarray(measured)
+    reference = np.asarray(reference)
+    enabled = np.asarray(enabled, dtype=bool)
+    if measured.ndim != 2 or measured.shape != reference.shape or enabled.shape != measured.shape[:1]:
+        raise ValueError(f"measured {measured.shape}, reference {reference.shape} and {enabled.shape[0]} "
+                         f"tone enables do not match")
+    if not enabled.any():
+        raise ValueError("no tone is enabled")
+
+    # Refuse a noise estimate that cannot be compared
+    noise_measured = welch_noise(measured)
+    noise_reference = welch_noise(reference)
+    unusable = enabled & ~(np.isfinite(noise_reference) & (noise_reference > 0))
+    unusable |= enabled & ~(np.isfinite(noise_measured) & (noise_measured >= 0))
+    if unusable.any():
+        tone = int(np.argmax(unusable))
+        raise ValueError(f"{int(unusable.sum())} tones without a usable noise estimate, first tone {tone} "
+                         f"(measured {noise_measured[tone]}, float64 {noise_reference[tone]})")
+
+    # Score both sides
+    # A tone with no measured noise at all is kept at -inf dB, so it is printed as a miss below.
+    difference = np.full(len(enabled), np.nan)
+    with np.errstate(divide="ignore"):
+        difference[enabled] = 10 * np.log10(noise_measured[enabled] / noise_reference[enabled])
+    misses = np.nonzero(enabled & (np.abs(np.where(enabled, difference, 0.0)) > limit))[0]
+    return difference, misses
+
+
+def report_noise(difference, misses, limit=LIMIT_DB, say=print):
+    """Print the range of the differences and every miss."""
+    lowest = int(np.nanargmin(difference))
+    highest = int(np.nanargmax(difference))
+    say(f"  noise against float64: lowest {difference[lowest]:.2f} dB (tone {lowest}), "
+        f"median {np.nanmedian(difference):.2f} dB, highest {difference[highest]:.2f} dB (tone {highest})")
+    for tone in misses:
+        side = "above" if difference[tone] > 0 else "below"
+        say(f"  miss: tone {tone} {difference[tone]:+.2f} dB, {side} the float64 chain by more than {limit} dB")
 
 
 def check_excitation(usable, params, excitation, say):
@@ -103,23 +161,20 @@ def score(case_path=DEFAULT_CASE, frames_path=None, windows=64, excitation="sine
 
     # Estimate per-tone noise
     enabled = params.enable.astype(bool)
-    noise_measured = welch_noise(measured)
-    noise_reference = welch_noise(reference)
-    excess = 10 * np.log10(noise_measured / noise_reference)
-    misses = np.nonzero(enabled & (excess > LIMIT_DB))[0]
+    try:
+        difference, misses = compare_noise(measured, reference, enabled)
+    except ValueError as error:
+        raise SystemExit(f"{source}: {error}")
     say(f"{source}: {int(enabled.sum())} tones over {windows} windows")
-    say(f"  excess noise over float64: median {np.median(excess[enabled]):.2f} dB, "
-        f"worst {np.max(excess[enabled]):.2f} dB (tone {int(np.argmax(np.where(enabled, excess, -np.inf)))})")
-    for tone in misses:
-        say(f"  miss: tone {tone} excess {excess[tone]:.2f} dB")
+    report_noise(difference, misses, say=say)
 
     # Compare the tones' mean values, which the noise estimate leaves out
     mean_reference = reference.mean(axis=1)
-    difference = np.abs(measured.mean(axis=1) - mean_reference) / np.maximum(np.abs(mean_reference), 1e-9)
-    say(f"  mean value against float64: median difference {100 * np.median(difference[enabled]):.2f}%, "
-        f"worst {100 * np.max(difference[enabled]):.2f}%")
-    say(f"{len(misses)} tones beyond {LIMIT_DB} dB")
-    return excess, misses
+    offset = np.abs(measured.mean(axis=1) - mean_reference) / np.maximum(np.abs(mean_reference), 1e-9)
+    say(f"  mean value against float64: median difference {100 * np.median(offset[enabled]):.2f}%, "
+        f"worst {100 * np.max(offset[enabled]):.2f}%")
+    say(f"{len(misses)} tones beyond {LIMIT_DB} dB either way")
+    return difference, misses
 
 
 def main():
