@@ -402,7 +402,7 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - two PPS starts while windows run in ADC mode, with a DC offset, noise and DC removal tracking at shift 10. The first load changes C mod 8 and the second does not, so the skipped DC update is that of a one-cycle and of a two-cycle channel sample. The shift is slow enough that ten frames after the loads change when the update is not skipped. The estimate is frozen at the end and read
      -
    * - ``pps_clip_before_load``
-     - every tone at word 0 in phase with ``HEADROOM`` 0, so synthesis clips at every index while windows run into a PPS start whose load changes C mod 8. The events whose counting cycle comes before the load are counted. The event of index m0 - 18 loses its counting cycle to the one-cycle channel sample, and the later ones, with the bank's old samples after the load, are not counted. The windows of the PPS start clip again and are counted until a stop, so the clip counters read after the run are exact
+     - every tone at word 0 in phase with ``HEADROOM`` 0, so synthesis clips at every index while windows run into a PPS start whose load changes C mod 8. The events whose decision cycle comes before the load are counted. The event of index m0 - 18 loses its decision cycle to the one-cycle channel sample, and the later ones, with the bank's old samples after the load, are not counted. The windows of the PPS start clip again and are counted until a stop, so the clip counters read after the run are exact
      -
    * - ``sweep_r6_1024``
      - a sweep of eight steps and a return at 1,024 tones, N = 1,024 and K = 1. Every step lands on the next window start while the host writes the shadow bank every 2 cycles, ``SWEEP_STATUS``, ``EPOCH`` and ``ERROR`` are read in every window, and the written bank is then swapped in. Run on the product build
@@ -433,6 +433,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      - R6
    * - ``sweep_random_mix``
      - two sweeps with steps, K and end actions drawn from a fixed seed, mixed with restarts, settings writes while running, shadow-bank writes, rejected commits and GOs, an engine stop and a start, with ``SWEEP_STATUS``, ``EPOCH`` and ``STATUS`` read throughout
+     -
+   * - ``sweep_n_shortened``
+     - a sweep of one step of +2,500 at N = 3,000 with the hold action, a commit that shortens N to 1,024, and a second sweep of one step of -100 whose GO comes while the first step, reduced for the old N, is not below the new one. No assertion fires, and ``SWEEP_STATUS``, ``EPOCH`` and ``N_ACTIVE`` are read after each landing
      -
    * - ``settings_headroom_running``
      - ``HEADROOM`` written while windows run. Each write lands at the first start it is decided for with a new epoch, writes join pending settings until the start's channel sample, a write in either cycle of that channel sample waits for the next start, and a write while stopping lands at the next start from idle. Both windows around each landing are flagged
@@ -578,6 +581,12 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``capture_stall_drops``
      - BOTH and then EVENTS mode with pulse trains on 22 tones, under 70% random ``tready`` held low for one, two and three window periods at different phases. Window frames and an event frame are dropped whole and counted, and every frame sent is exact
      - P1
+   * - ``capture_stall_empty_events``
+     - EVENTS mode with most event frames empty (three beats), under 70% random ``tready`` held low for seven window periods and then for three and seven window periods from the cycle in which the last beat of an empty event frame waits in the output register. The next event frame passes whole into the output queue and the one after it starts, so three frames lie between header and ``tlast``. Event frames are dropped whole and counted in ``CAPTURE_DROPS``, and every frame sent is exact
+     -
+   * - ``capture_stall_empty_both``
+     - BOTH mode with most event frames empty (three beats), under 70% random ``tready`` held low for four window periods and then for 1.7 and four window periods from the cycle in which the last beat of a window frame waits in the output register. Its event frame passes whole into the output queue and the next window frame starts, so three frames lie between header and ``tlast``. Frames of both kinds are dropped whole and counted in ``DROPS`` and ``CAPTURE_DROPS``, and every frame sent is exact
+     -
    * - ``capture_epoch_events_dropped``
      - BOTH mode with pulses on 16 tones and ``tready`` low for ten window periods, while two headroom writes start epoch 2 at window 7 and epoch 3 at window 12. The event banks fill, so every frame of epoch 2 of either kind is dropped whole and counted in ``DROPS`` and ``CAPTURE_DROPS``, which the checker can only judge from ``kinds.txt``. The generator refuses the case unless every event frame of epoch 2 is dropped for certain
      -
@@ -808,7 +817,7 @@ The run then sets SQUARE mode while idle and lands a new tone set at N = 1,024 i
 Synthesis
 ~~~~~~~~~
 
-The lane values run through stretches of random tones with random amplitude, enable and headroom, the full 13-bit lane range with both rails, a single tone in channel 5, all tones in phase at each headroom from 0 to 7, the upper half of the tones alone, strong channels in phase that overload the bank, and zeros to flush it. That gives 38 csum and 97 synth clip events, and each clipped index must raise one event. After a second reset the testbench replays a 743-cycle run cycle by cycle with counter loads at cycles 239 and 461. The first load moves the channel-sample phase and the second keeps it and moves the parity. Each load meets clipped indices on both sides of its last counting cycle while the lanes still carry clipping samples of the old phase, and the DAC port must drive zero and count no clip until the time base settles again. The testbench also computes the response of the RTL coefficient package and fails above 0.1 dB of flatness over ±84 MHz or below 60 dB of rejection beyond ±141 MHz (0.0433 dB and 79.93 dB are measured). The generator also writes a 64-tone set, which the run does not use.
+The lane values run through stretches of random tones with random amplitude, enable and headroom, the full 13-bit lane range with both rails, a single tone in channel 5, all tones in phase at each headroom from 0 to 7, the upper half of the tones alone, strong channels in phase that overload the bank, and zeros to flush it. That gives 38 csum and 97 synth clip events, and each clipped index must raise one event. After a second reset the testbench replays a 743-cycle run cycle by cycle with counter loads at cycles 239 and 461. The first load moves the channel-sample phase and the second keeps it and moves the parity. Each load meets clipped indices on both sides of its last decision cycle while the lanes still carry clipping samples of the old phase, and the DAC port must drive zero and count no clip until the time base settles again. The testbench also computes the response of the RTL coefficient package and fails above 0.1 dB of flatness over ±84 MHz or below 60 dB of rejection beyond ±141 MHz (0.0433 dB and 79.93 dB are measured). The generator also writes a 64-tone set, which the run does not use.
 
 Crest meter
 ~~~~~~~~~~~
@@ -1179,8 +1188,8 @@ Targets
    * - the same target in BOTH mode with about 60 events a window, no frame of either kind lost
      - ``output_latency_both_1024`` with ``latency_limit`` and reads of ``DROPS`` and ``CAPTURE_DROPS``, and every run prints the event frames' worst figure apart
      - ``make product-case-output_latency_both_1024``, part of ``make test``
-   * - noise floor within 1.5 dB of the float64 chain
-     - ``noise_floor`` writes ``received.txt``, which ``dv/model/noise_floor.py --frames`` scores
+   * - every tone's noise within 1.5 dB of the float64 chain, above or below
+     - ``noise_floor`` writes ``received.txt``, which ``dv/model/noise_floor.py --frames`` scores. It prints every tone outside the limit with its side, and the lowest, median and highest difference
      - ``make noise-floor``, part of ``make test``
    * - each monitor settings write reaches exactly the first frame whose first record leaves the result buffer after the write completes, and every later frame
      - ``monitor_settings_flowing``, judged by ``dv/model/check_monitor_switch.py`` from the received frames, the probe's entry cycles and the write log
