@@ -35,10 +35,11 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 export TNS_END_PERCENT = 100
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 
-# Repair hold in tbx_synth to 30 ps rather than 0, because the joined timing takes the
-# inputs of some adders in u_fft16 as switching together and lowers their hold delay by
-# up to 21.7 ps at BC, more than these paths keep when the unit is timed alone
-ifeq ($(DESIGN_NAME),tbx_synth)
+# Repair hold in tbx_synth and tbx_crest to 30 ps rather than 0, because the joined timing
+# takes the inputs of some adders in u_fft16, and of the AO21 and XOR2 cells of the meter's
+# magnitudes, as switching together and lowers their hold delay by up to 21.7 ps at BC, more
+# than these paths keep when the unit is timed alone
+ifneq ($(filter $(DESIGN_NAME),tbx_synth tbx_crest),)
 export HOLD_SLACK_MARGIN = 30
 endif
 
