@@ -34,7 +34,7 @@ The routed netlist of the whole block is the top module of the synthesized netli
 
 You can run the whole flow unattended with ``make synth-small pnr pnr-summary pnr-joined equivalence gate-sim gate-sim-routed``. Every step fails with a message and a non-zero exit when it misses its target, so make stops at the first miss (add ``-k`` to run on through the steps that do not depend on it). The steps fail as follows:
 
-* ``make synth`` fails when the timing report of a build has a negative worst slack or none.
+* ``make synth`` fails when the timing report of a build has a negative worst slack or none. ``make synth-small`` keeps the units of ``PNR_UNITS`` as modules and also fails when one of them is not a module of the 64-tone netlist, and ``make pnr-<unit>`` makes the same check of its unit before it starts.
 * ``make pnr`` fails when the layout of a unit ends with an error or stops before its final netlist, parasitics and reports are written, and then runs ``make pnr-summary``.
 * ``make pnr-summary`` and ``make pnr-joined`` fail when a report or one of its sections is missing, when a line that they look for cannot be read, and when a target is missed (an unrouted net, a router DRC violation or negative slack). ``make pnr-summary`` also fails when the list of units ``PNR_UNITS`` differs from the modules that ``tbx_top`` instantiates in the 64-tone netlist. Both also fail when ``tbx_top`` holds a cell of its own rather than a routed unit, because no layout would hold it.
 * ``make equivalence`` fails on any verdict but equivalent, including a check that runs out of time.
@@ -83,7 +83,7 @@ Note the following settings of ``syn/config.mk`` and ``syn/constraints.sdc``:
 * Cores are sized at 45 % utilization, but for ``tbx_reset_sync``, which gets a fixed 20 um die because a smaller one cannot hold the power straps.
 * ``syn/repair_hold.tcl`` repairs hold after clock tree synthesis with no limit on the share of buffers. The 50 ps minimum input delay and the 50 ps clock uncertainty, which also applies to hold, need more hold buffers than the default share allows. Buffers inserted by repair account for 193,867 of the 589,261 cells of the routed units, and 172,551 of them are hold buffers (counted by instance name in the ``6_final.v`` of each unit on ``6c99c09``).
 * Hold in ``tbx_adcfe`` is repaired to a margin of 10 ps. With a margin of 0 its routed layout of the tracked design missed hold at BC by 1.4 ps, from ``cfg_q[6][6]`` to ``phase_q[2][1][6]``, on a path that met hold after global routing.
-* Hold in ``tbx_synth`` is repaired to a margin of 30 ps (``HOLD_SLACK_MARGIN``) instead of 0. The joined timing finds paths in ``u_fft16`` that meet hold in the unit but lose up to 21.7 ps at BC when the unit is joined (see Results). The flow's own repairs after clock tree synthesis and global routing take the same margin. It only adds hold buffers and changes no check.
+* Hold in ``tbx_synth`` and ``tbx_crest`` is repaired to a margin of 30 ps (``HOLD_SLACK_MARGIN``) instead of 0. The joined timing finds paths in ``u_fft16`` and in front of the crest meter's magnitude registers that meet hold in the unit but lose up to 21.7 ps at BC when the unit is joined (see Results and Square-wave design, whole flow). The flow's own repairs after clock tree synthesis and global routing take the same margin. It only adds hold buffers and changes no check.
 * In every unit but ``tbx_reset_sync``, ``rst_n`` is the synchronizer's output, launched by the clock. It is therefore constrained like a data input, so that each unit times and repairs the recovery and removal of its clears. Only in ``tbx_top`` and ``tbx_reset_sync`` is ``rst_n`` the chip reset and a false path.
 * ``syn/report_corners.tcl`` writes the worst setup and hold paths of each corner and counts the routed signal nets.
 
@@ -1144,7 +1144,7 @@ The joined timing, the routed equivalence check and the routed gate-level runs r
 Square-wave excitation and crest-factor control, units alone
 -------------------------------------------------------------
 
-The whole flow was not run on the tree that adds square-wave excitation and crest-factor control. Each new or changed unit was synthesized alone at the slow corner, seed 0, in both builds, with ``tools/synth_unit.tcl`` (see ``tools/README.rst``). Every path meets 450 MHz. The figures are estimates of synthesis alone, with the 600 ps input budget on every unit port, and no layout, joined timing, equivalence or gate-level run was made with them.
+Before the whole flow of the next section was run, each new or changed unit was synthesized alone at the slow corner, seed 0, in both builds, with ``tools/synth_unit.tcl`` (see ``tools/README.rst``). Every path meets 450 MHz. The figures are estimates of synthesis alone, with the 600 ps input budget on every unit port, and no layout, joined timing, equivalence or gate-level run was made with them.
 
 .. list-table:: Synthesis of the changed units alone, slow corner
    :header-rows: 1
@@ -1184,6 +1184,239 @@ The whole flow was not run on the tree that adds square-wave excitation and cres
 
 The register file's first form with the search missed by 167.8 ps at 64 tones, on the meter's report through a saturation sum into the search's best. The ranking became one carry-save step and one carry chain with no adder in front, the best's staging pass moved to the cycle after the last report (the datapath chapter gives that cycle), and the front end's idle reload was limited to front-end writes, which together brought the unit to +42.8 ps. That margin was measured at one seed only.
 
+Square-wave design, whole flow
+------------------------------
+
+The whole flow was run on the square-wave tree with ``tbx_crest`` laid out as a unit of its own, so 15 units are laid out. The synthesis script takes the units it keeps from ``PNR_UNITS``, and synthesis and each layout run check that every layout unit is a module of the 64-tone netlist. The check refuses the 64-tone netlist of ``20e732b``, whose synthesis kept 14 units and folded ``tbx_crest`` into the top module (``make synth-small`` on a copy of ``20e732b`` with the check added).
+
+Synthesis, measured by ``make synth-small`` and ``make synth-product`` on ``5ffae90``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um²)
+     - Setup slack, report
+     - Setup slack, layout estimate
+   * - 64 tones
+     - 503,103
+     - 132,509
+     - 81,765.6
+     - +52.4 ps
+     - +61 ps
+   * - 1,024 tones
+     - 1,823,217
+     - 449,295
+     - 370,719.7
+     - +91.3 ps
+     - +3 ps
+
+Both builds meet the clock. At 64 tones the worst path is the register file's read path, from ``u_regs/address[2]`` to ``prdata[13]``, and at 1,024 tones a path from ``u_adcfe.first_q[1]`` into the synthesis bank's adder tree (``u_synth.g_lane[2].u_tree_re.product[7][21]``). Two earlier syntheses of the 64-tone build missed:
+
+* With ``tbx_crest`` kept and the capture unit as it was (commit ``c3f7b21``), the report missed by 4.4 ps at one endpoint, ``moved_11[31]`` inside ``tbx_pulse_tone``, where synthesis mapped the baseline update (2 b + step + 1) / 2 as one ripple chain of full adders. The next endpoint had +52.4 ps. Commit ``5ffae90`` adds the low half of that update and its carry in stage 10 and the high half in stage 11, as the area already was, with the same result in every bit (``make unit-pulse``, ``make pulse-target`` and three capture cases pass on it).
+* With the former list of 14 units on ``20e732b``, where ``tbx_crest`` is folded into the top, the report missed by 153.2 ps from ``u_time/cs_first`` through two gates of fan-out 140 and 142 into the staging pass's step register in ``u_regs``. Such a net is buffered in layout, and the joined timing below meets on the same paths, but it is the path that moved the 64-tone margin by tens of picoseconds with the seed before (see Caveats).
+
+Layout, measured by ``make pnr`` on ``5ffae90`` and ``make pnr-summary`` on ``497d112``, with slacks in picoseconds. ``tbx_crest`` was laid out again by ``make pnr-tbx_crest`` on ``497d112`` with the 30 ps hold margin. The other 14 units keep the layouts of the whole run, whose settings differ from ``497d112`` only in that margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Nets routed
+     - Router DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - ``tbx_reset_sync``
+     - 128
+     - 0
+     - 11 of 11
+     - 0
+     - 1,425.4
+     - 83.8
+     - 1,504.9
+     - 11.4
+   * - ``tbx_qmon``
+     - 42,250
+     - 10
+     - 42,469 of 42,469
+     - 0
+     - 414.1
+     - 62.8
+     - 1,090.8
+     - 3.8
+   * - ``tbx_time``
+     - 8,054
+     - 0
+     - 7,980 of 7,980
+     - 0
+     - 438.1
+     - 60.8
+     - 886.7
+     - 6.6
+   * - ``tbx_csum``
+     - 17,903
+     - 0
+     - 18,855 of 18,855
+     - 0
+     - 739.7
+     - 38.1
+     - 1,188.1
+     - 4.1
+   * - ``tbx_adcfe``
+     - 19,530
+     - 0
+     - 20,952 of 20,952
+     - 0
+     - 398.6
+     - 73.4
+     - 1,316.2
+     - 8.6
+   * - ``tbx_regs``
+     - 53,468
+     - 0
+     - 52,762 of 52,762
+     - 0
+     - 155.1
+     - 70.7
+     - 569.0
+     - 5.1
+   * - ``tbx_pkt``
+     - 45,802
+     - 0
+     - 45,006 of 45,006
+     - 0
+     - 455.6
+     - 72.0
+     - 728.6
+     - 7.2
+   * - ``tbx_tone``
+     - 72,786
+     - 2
+     - 73,187 of 73,187
+     - 0
+     - 821.1
+     - 68.9
+     - 1,230.3
+     - 4.8
+   * - ``tbx_demod``
+     - 100,463
+     - 8
+     - 103,196 of 103,196
+     - 0
+     - 59.2
+     - 47.3
+     - 599.0
+     - 0.3
+   * - ``tbx_track``
+     - 57,241
+     - 0
+     - 56,383 of 56,383
+     - 0
+     - 477.8
+     - 64.4
+     - 747.5
+     - 3.3
+   * - ``tbx_pulse``
+     - 60,861
+     - 0
+     - 59,223 of 59,223
+     - 0
+     - 228.9
+     - 68.9
+     - 694.1
+     - 5.6
+   * - ``tbx_event``
+     - 49,267
+     - 0
+     - 47,841 of 47,841
+     - 0
+     - 604.5
+     - 69.5
+     - 1,141.4
+     - 4.8
+   * - ``tbx_anly``
+     - 119,318
+     - 0
+     - 136,464 of 136,464
+     - 0
+     - 21.3
+     - 64.5
+     - 844.7
+     - 4.2
+   * - ``tbx_synth``
+     - 146,699
+     - 0
+     - 160,155 of 160,155
+     - 0
+     - 447.7
+     - 94.3
+     - 727.8
+     - 23.1
+   * - ``tbx_crest``
+     - 14,820
+     - 0
+     - 15,989 of 15,989
+     - 0
+     - 597.1
+     - 112.8
+     - 1,246.4
+     - 26.3
+
+Every unit is fully routed with no router DRC violation and meets setup and hold at both corners. The thinnest setup slack is 21.3 ps in ``tbx_anly`` and the thinnest hold slack 0.3 ps at BC in ``tbx_demod``. ``make pnr`` laid out the 15 units in 346 s, two at a time with four threads each, and ``tbx_crest`` took 22 s again with the margin. With a margin of 0 it had 13,218 cells and met hold at BC by 4.8 ps.
+
+Joined timing, measured by ``make pnr-joined`` on ``497d112``, on the layouts above. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - Across a unit border
+     - 92.6
+     - 69.3
+     - 908.2
+     - 19.7
+   * - Between two units' registers
+     - 92.6
+     - 269.9
+     - 1,152.8
+     - 83.4
+   * - All paths
+     - 92.6
+     - 47.5
+     - 908.2
+     - 0.3
+
+The joined timing meets. The worst setup path is again the frame-take loop from ``u_demod/bank_state[1][0]`` through ``tbx_pkt`` back into the result buffer's header (``u_demod/u_result_buf.hdr[148]``), which missed by 297.3 ps on the layouts of the capture design and meets here by 92.6 ps, with no change to that handshake. Its margin therefore rests on the hold buffers that each layout of ``tbx_demod`` happens to put on it. The worst hold path of all is inside ``u_demod`` (0.3 ps at BC, as in the unit alone). The first joined run, with ``tbx_crest`` laid out at a hold margin of 0, missed hold at BC by 4.35 ps from ``u_crest/tap_q[137]`` to ``part_magnitude[6][18]`` and by 3.0 ps on a second such path. The joined run gave the AO21 and XOR2 cells of that path 5.4 ps and 10.8 ps, where the unit timed alone with its own parasitics gives them 15.6 ps and 18.6 ps and meets by 13.8 ps, the same loss as on the adders of ``u_fft16``. The 30 ps margin of ``tbx_synth`` was given to ``tbx_crest`` too, which cost 1,602 cells.
+
+Equivalence, measured by ``make equivalence-synth`` on ``5ffae90`` and ``make equivalence-routed`` on ``497d112``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+     - Wall time
+   * - Synthesized, 64 tones
+     - Equivalent (exit 0), 20 macros compared at their pins
+     - 3.2 min
+   * - Routed, 64 tones
+     - Equivalent (exit 0), 20 macros compared at their pins
+     - 3.6 min
+
+Gate-level runs, measured by ``make gate-sim`` on ``5ffae90`` and ``make gate-sim-routed`` on ``497d112`` with ``FLOW_THREADS=2``: every case passes on both netlists. ``loopback_basic`` matched 11 frames, ``track_mode_cycle`` 17 frames (12 in record format 1) and ``capture_events_single`` 19 event frames with 6 events, with 0 DAC words that differ from the model and 0 cycles with an unknown control output in each run. No square-mode case runs at gate level.
+
+The flow ran on a machine of 8 cores shared with simulations of other work. The equivalence checks and the gate-level runs ran beside each other and beside the layout of ``tbx_crest``.
+
 Caveats
 -------
 
@@ -1191,8 +1424,8 @@ Caveats
 * Hold in the joined timing is thin. On the tracked design the worst path of all has 0.7 ps at BC inside ``u_demod``, whose hold is repaired to 0 ps (1.2 ps inside ``u_anly`` on release 1.0). A change in any unit can bring back a joined hold miss of the kind seen on ``a0be833``.
 * The reference of the RTL holds x in a memory read and in a constant. The equivalence check takes such an x as a value that can be anything, as synthesis does.
 * Glitches on the clears are not checked by the equivalence runs, because the control rule is off.
-* ``make pnr-joined`` fails on the final RTL of the capture design, by 297.3 ps of setup at WC on the handshake loop from ``tbx_demod`` through ``tbx_pkt`` and back, and by 2.9 ps of hold at BC inside ``tbx_synth`` (Capture design, final RTL). Neither miss is repaired.
-* The 64-tone synthesis of ``d06bbb9`` missed the clock in its timing report by 12.0 ps on the register file's read select (Capture design), and ``91e5e24`` meets it by 71.4 ps. Its read paths moved by about 90 ps with a one-register change in another unit, so the report's margin on them says little about the next change. Trial syntheses with two other seeds, outside the flow (a copy of the synthesis script with the seed set), missed the clock on ``d06bbb9`` by 221.4 ps (seed 1, ``u_time/cs_first`` to the sweep's offset in ``u_regs``) and 87.2 ps (seed 2, ``u_regs/address[4]`` to ``prdata[15]``), and on ``91e5e24`` by 15.9 ps (seed 1, ``u_time/cs_first`` to ``u_regs/u_change.pending``) and 20.0 ps (seed 2, ``u_time/cs_first`` to ``u_regs/u_change.n_pending[1]``). On ``91e5e24`` no read path is among the worst at any of the three seeds, so the remaining seed spread lies in the change control.
+* ``make pnr-joined`` failed on the final RTL of the capture design, by 297.3 ps of setup at WC on the handshake loop from ``tbx_demod`` through ``tbx_pkt`` and back, and by 2.9 ps of hold at BC inside ``tbx_synth`` (Capture design, final RTL). On the square-wave tree the same loop meets by 92.6 ps and the joined hold by 0.3 ps with no change to the handshake, so a new layout of ``tbx_demod`` or ``tbx_pkt`` can miss again.
+* The 64-tone synthesis of ``d06bbb9`` missed the clock in its timing report by 12.0 ps on the register file's read select (Capture design), and ``91e5e24`` meets it by 71.4 ps. Its read paths moved by about 90 ps with a one-register change in another unit, so the report's margin on them says little about the next change. Trial syntheses with two other seeds, outside the flow (a copy of the synthesis script with the seed set), missed the clock on ``d06bbb9`` by 221.4 ps (seed 1, ``u_time/cs_first`` to the sweep's offset in ``u_regs``) and 87.2 ps (seed 2, ``u_regs/address[4]`` to ``prdata[15]``), and on ``91e5e24`` by 15.9 ps (seed 1, ``u_time/cs_first`` to ``u_regs/u_change.pending``) and 20.0 ps (seed 2, ``u_time/cs_first`` to ``u_regs/u_change.n_pending[1]``). On ``91e5e24`` no read path is among the worst at any of the three seeds, so the remaining seed spread lies in the change control. On the square-wave tree the same path from ``u_time/cs_first`` missed by 153.2 ps at the default seed with ``tbx_crest`` folded into the top, and met with it kept (Square-wave design, whole flow).
 * On the layouts of ``d06bbb9`` the worst joined setup path had 15.8 ps at WC, and on those of ``91e5e24`` it misses. It leaves and re-enters ``u_demod`` through ``u_pkt``, and hold buffers of ``u_demod`` take 797.8 ps of it. A path that passes through a unit from port to port is budgeted at each unit's ports, not as a whole, so only the joined timing sees it.
 * On ``d06bbb9`` the gate in the top module of the 64-tone netlist had no layout, and the joined timing timed it without wires. ``7d47fbe`` removed it.
 
@@ -1203,7 +1436,8 @@ Not run
 * Layout of the 64-tone block as one design, and any layout of the 1,024-tone build.
 * Equivalence and gate-level runs of the 1,024-tone build.
 * Gate-level runs of any case but ``loopback_basic``, ``track_mode_cycle`` and ``capture_events_single``, and any gate-level run with timing.
-* On the capture design: one ``make pnr`` of all units (each unit ran by its own ``make pnr-<unit>``), and synthesis with any seed but the default in the flow.
+* Synthesis with any seed but the default in the flow on the square-wave tree.
+* A gate-level run of a square-mode case or of a search.
 * The glitch rule of the equivalence check on this tree. It was last tried on ``700693d``.
 * The GDS merge and DRC of the layout outside the router. The flow stops at the final report.
 * The joined timing with every input of a gate timed on its own, and the timing of the adder's arcs in ``tbx_synth`` alone. Both were last done by hand on ``a0be833``.
