@@ -34,7 +34,7 @@ Release 1.2 (2026-12-21) is the current release. After it, main also carries squ
 - their specification ("Square-wave excitation and crest-factor control" in `doc/datapath.rst`, "Crest registers" in `doc/interface.rst`) and their review findings in `doc/design_review.rst`
 - their bit-accurate model (square tones, dither, meter, search, with the square-mode pair rule in the tone-set generator), the square mode of the float64 chain, a unit testbench of `tbx_crest`, square tones and plans in the tone unit testbench, 24 top-level cases (two at 1,024 tones), the square-mode noise-floor and crest-factor figures (three more cases at 1,024 tones), and seeded faults on the new and changed lines
 
-Their timing was checked by synthesis of each new or changed unit alone. The closure of release 1.3 (synthesis of both builds, layout of every unit with `tbx_crest`, joined timing, equivalence and gate-level runs with a square-mode case, cover points and proofs of the search and the meter) has not been run, so the implementation figures below are those of release 1.2.
+The whole flow has been run on this tree: synthesis of both builds, the layout of all 15 units of the 64-tone build with `tbx_crest` as a unit of its own, joined timing, and the equivalence and gate-level runs with the three gate-level cases of release 1.2. The rest of the closure of release 1.3 (a gate-level run of a square-mode case with a search, cover points and proofs of the search and the meter, seeded faults on every changed line, and the release itself) has not been done.
 
 Release 1.2 adds photon-pulse capture to release 1.1:
 
@@ -113,17 +113,17 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 
 ## Measured results
 
-Every figure below names the make target that measured it, on the release tree. The simulation, coverage, proof and mutant figures come from a run of `.ci/run` on commit `2577bf8`, whose RTL and tests are those of the release. The implementation figures (synthesis, layout, joined timing, equivalence, gate-level runs) come from one run of the whole flow on commit `91e5e24`, which holds the release's RTL, constraints and layout settings (`doc/implementation.rst`), and the mutant proofs from `scripts/prove_mutant.py`, the script of `make mutant-proofs`, run row by row on the commits that `doc/verification.rst` names. The two square-wave figures, and the second figures of the coverage, proof and mutant rows, come from a run of `.ci/run` from a clean clone with an empty HOME on commit `ce7d36b`, which carries square-wave excitation and crest-factor control.
+Every figure below names the make target that measured it, on the release tree. The simulation, coverage, proof and mutant figures come from a run of `.ci/run` on commit `2577bf8`, whose RTL and tests are those of the release. The implementation figures (synthesis, layout, joined timing, equivalence, gate-level runs) come from one run of the whole flow on the square-wave tree, commits `5ffae90` and `497d112` (`doc/implementation.rst`, Square-wave design, whole flow, which also keeps the release 1.2 figures), and the mutant proofs from `scripts/prove_mutant.py`, the script of `make mutant-proofs`, run row by row on the commits that `doc/verification.rst` names. The two square-wave figures, and the second figures of the coverage, proof and mutant rows, come from a run of `.ci/run` from a clean clone with an empty HOME on commit `ce7d36b`, which carries square-wave excitation and crest-factor control.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Noise floor, 1,024 tones, N = 1,040, 64 windows | every tone within 1.5 dB of the float64 model | 0 tones outside; median excess 0.09 dB, worst 0.56 dB | `make noise-floor` |
+| Noise floor, 1,024 tones, N = 1,040, 64 windows | every tone within 1.5 dB of the float64 model | 0 tones outside; difference from the float64 model lowest -0.32 dB (tone 317), median 0.09 dB, highest 0.56 dB (tone 434) | `make noise-floor` |
 | Output path, 1,024 tones, N = 1,024, 50% ready, record format 0 | no frame lost, last beat within 3,000 cycles of the window end | 21 frames, none lost; worst 1,867 cycles from the demodulators' window end and 2,377 from the generator's (D = 255) | `make product-case-output_latency_1024` |
 | Output path, as above, record format 1 (tracking on) | as above | 20 frames of 771 beats, none lost; worst 2,243 cycles from the demodulators' window end and 2,753 from the generator's (D = 255) | `make product-case-track_output_1024` |
 | Output path, 1,024 tones, N = 1,024, 50% ready, BOTH mode with about 60 events a window | as above, for window frames | 20 window frames and 20 event frames, none lost; worst window frame 1,895 cycles from the demodulators' window end and 2,405 from the generator's (D = 255); worst event frame 2,025 cycles from the demodulators' window end | `make product-case-output_latency_both_1024` |
 | Pulse detection, T_t at 5 sigma of the measurement noise, 1,727 seeded pulses of 8 to 50 sigma | at least 99% of pulses give an event whose trigger window is the arrival window or the next, at most 0.1% of pulse-free records trigger | 1,727 of 1,727 pulses (100%); 0 of 44,822 pulse-free records (0%); every event and pulse bit bit-exact with the model | `make pulse-target` |
 | Glitch monitor, k = 5, 200,000 seeded Gaussian samples | at least 99% of glitches peaking above 8 sigma flagged, at most 0.1% of clean samples flagged | 756 of 756 glitches above 8 sigma flagged (100%); 5 of 174,311 clean samples flagged (0.0029%); every record bit-exact with the model | `make glitch-target` |
-| Square-mode noise floor, 1,024 tones free of square-mode pair collisions, N = 1,040, 64 windows, digital loopback with white noise at the ADC model | every tone within 1.5 dB of the float64 model | 0 tones outside; median excess 0.10 dB, worst 0.80 dB (tone 915) | `make noise-floor-square` |
+| Square-mode noise floor, 1,024 tones free of square-mode pair collisions, N = 1,040, 64 windows, digital loopback with white noise at the ADC model | every tone within 1.5 dB of the float64 model | 0 tones outside; difference from the float64 model lowest -0.34 dB (tone 988), median 0.10 dB, highest 0.80 dB (tone 915) | `make noise-floor-square` |
 | Crest factor, 1,024 equal tones at N = 1,040, SQUARE mode | with the plan off and every offset zero, saturations in every window; a 16-seed search lands the model's pick, whose measured window has no DAC or channel-sum saturation and a per-component crest factor of at most 13 dB | plan off: 7 of 7 windows with a channel-sum saturation (no saturated DAC sample, see Known issues), 14.5 dB; the 16 candidates at 11.19 to 13.30 dB, none saturating; the best (seed 1005) lands with peak 21,047, no saturation and 11.19 dB, every meter and search register bit-exact with the model. Full scale sits 15.0 dB above the composite's rms, not 13 dB (see Known issues). In SINE mode: candidates at 11.37 to 13.22 dB, best (seed 1004) 11.37 dB with no saturation | `make crest-factor` |
 | Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
@@ -131,22 +131,22 @@ Every figure below names the make target that measured it, on the release tree. 
 | RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.9% of branches, 68 of 68 cover points (12 on ports and frames, 24 on the tracking loop, 11 on capture frames and registers and 21 on capture states, coincidence, E_max, bank drops, output selects and pulse records), every unit testbench and 64-tone case built with random start values (141 runs); on `ce7d36b` 99.6% of lines, 99.0% of branches, 68 of 68 cover points (164 runs, no cover point yet on the square-wave features) | `make coverage` |
 | Proofs | every proof of `doc/formal.rst` passes within its 240 s limit, and within half of it on this machine | 22 of 22 pass, four at a time in the CI run, in 50 s in all; the longest, the reach covers of the two frame kinds, in 33 s, and the event store proof in 24 s; on `ce7d36b` 22 of 22 in 66 s, the longest the register file's wait bounds in 61 s (no proof yet of the search or the meter) | `make formal` |
 | Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 250 faults: 217 caught, 31 listed as proved equivalent, 2 waived (M10, M22), 0 survived; of the 31, M105 is not proved on the release register file (see Known issues); on `ce7d36b` 284 faults (34 new on the square-wave lines): 248 caught, 34 listed as proved equivalent, 2 waived, 0 survived | `make mutants`, `make mutant-proofs` |
-| Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +71.4 ps (490,308 cells), 1,024 tones +86.7 ps (1,794,589 cells) | `make synth-small`, `make synth-product` |
-| Layout of the 14 units of `tbx_top` at 64 tones, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 14 units, `tbx_pulse` and `tbx_event` among them: every net routed, no DRC violation; worst setup slack 41.2 ps (`tbx_anly`, WC), worst hold slack 1.85 ps (`tbx_demod`, BC); `tbx_adcfe` is laid out with a 10 ps hold margin and `tbx_synth` with 30 ps | `make pnr-<unit>` for each unit, `make pnr-summary` |
-| Joined timing of the routed units | no negative setup or hold slack | **missed**: worst setup −297.3 ps (WC, `u_demod/bank_state` through `u_pkt` back into the result buffer's header), worst hold −2.9 ps (BC, inside `u_synth`); see Known issues | `make pnr-joined` |
+| Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +52.4 ps (503,103 cells), 1,024 tones +91.3 ps (1,823,217 cells) | `make synth-small`, `make synth-product` |
+| Layout of the 15 units of `tbx_top` at 64 tones, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 15 units, `tbx_crest` among them: every net routed, no DRC violation; worst setup slack 21.3 ps (`tbx_anly`, WC), worst hold slack 0.28 ps (`tbx_demod`, BC); `tbx_adcfe` is laid out with a 10 ps hold margin and `tbx_synth` and `tbx_crest` with 30 ps | `make pnr`, `make pnr-tbx_crest`, `make pnr-summary` |
+| Joined timing of the routed units | no negative setup or hold slack | met: worst setup 92.6 ps (WC, `u_demod/bank_state` through `u_pkt` back into the result buffer's header), worst hold 0.29 ps (BC, inside `u_demod`); see Known issues | `make pnr-joined` |
 | Equivalence, 64 tones | synthesized and routed netlists equal to the RTL | met: both equivalent (exit 0), with the glitch rule on clocks and resets off | `make equivalence` |
-| Gate-level runs, 64 tones | `loopback_basic`, the tracking case `track_mode_cycle` and the capture case `capture_events_single` pass on each netlist, every control output known after reset | met on the synthesized and the routed netlist: every frame matched the model (11; 17 of which 12 in record format 1; 19 event frames with 6 events), 0 DAC words differ, 0 cycles with an unknown control output | `make gate-sim`, `make gate-sim-routed` |
+| Gate-level runs, 64 tones | `loopback_basic`, the tracking case `track_mode_cycle` and the capture case `capture_events_single` pass on each netlist, every control output known after reset | met on the synthesized and the routed netlist: every frame matched the model (11; 17 of which 12 in record format 1; 19 event frames with 6 events), 0 DAC words differ, 0 cycles with an unknown control output; no square-mode case runs at gate level | `make gate-sim`, `make gate-sim-routed` |
 
 ## Known issues
 
-- Square-wave excitation and crest-factor control are not closed as a release. Synthesis of both builds, the layout of the 64-tone build with `tbx_crest` as a unit, joined timing, the equivalence and gate-level runs with a square-mode case, cover points for the excitation modes, plan commits, search phases and end reasons and the meter's limit, and proofs of the search and of the meter's split power sum were not run. Each new or changed unit was synthesized alone at the slow corner instead (`doc/implementation.rst`).
+- Square-wave excitation and crest-factor control are not closed as a release. The whole flow ran on this tree, but no gate-level run takes a square-mode case or a search, and there are no cover points for the excitation modes, plan commits, search phases and end reasons and the meter's limit, and no proofs of the search or of the meter's split power sum.
 - The crest meter does not count a saturation of v inside the synthesis bank, which trims the samples and so the peak without being counted, so a candidate whose composite saturates only there can rank as clean on a trimmed peak. The specification states it, and only `SYNTH_CLIPS` shows such a saturation. The crest-factor figure checks the model's synthesis clip events of the best's window itself.
 - The crest-factor figure asks for amplitudes and headroom at which a composite of 13 dB crest factor just reaches full scale. The amplitude shift and the headroom move the level in 6 dB steps, so the nearest setting (shift 2, headroom 0) puts full scale 15.0 dB above the composite's rms in SQUARE mode and 15.8 dB in SINE mode, and one step up every candidate saturates (a model run, not simulated). The figure also asks that the meter report saturated samples in every window with the plan off. Those windows show one channel-sum saturation each and no saturated DAC sample, because the synthesis bank's internal saturation trims the coherent peak first, so the figure's script checks saturations (DAC and channel sum) rather than saturated DAC samples.
 - In SQUARE mode a tone's harmonics leave the chip at other RF frequencies, where they can fall inside another resonator's line and come back into the tone's I and Q with weight up to 1/9. No rule on the tone words removes that crosstalk. The loop's calibrations, sweep calibrations and capture thresholds belong to one excitation mode, and capture in SQUARE mode is tested only with a SINE calibration (`case-square_switch_capture`).
 - Of the mutant rows listed as proved equivalent, M34, M45, M84, M85, M94, M103, M106, M119, M156, M163, M323, M340 and M361 were proved on the square-wave tree with `scripts/prove_mutant.py`. The others were last proved on earlier trees, and the files they read changed since only where the package gained types. M105 stays unproved.
 - After an `EXCITATION` write that applies at once and completes in the first cycle of a channel sample, `EXCITATION_STATUS` bit 0 takes the new mode one cycle later than the interface chapter states. No APB read can complete in that cycle, so the bus never sees it.
 - The model leaves some crest-page reads near a state change unchecked: `SEARCH_STATUS` bits 0 to 2 within 8 cycles of GO or of the search's end, and `EXCITATION_STATUS` and `PLAN_ACTIVE` within 4 channel samples of a landing. That the best's change shows as pending from the cycle after the last report cycle is checked only by a model test.
-- `make pnr-joined` misses on the release tree at two places, and neither is repaired. Setup at WC misses by 297.3 ps on a loop from `u_demod/bank_state` out of `tbx_demod` as the waiting frame's header, through `tbx_pkt`, which forms `frame_take` from it without a register (through the sequence compare of the frame choice), and back into the result buffer's header register in `tbx_demod`. Hold buffers inside `tbx_demod` take 1,079.5 ps of it, against 797.8 ps on the layouts of `d06bbb9`, where the same loop met with 15.8 ps. A path that passes through a unit from port to port is budgeted at each unit's ports, so only the joined timing sees it. The fix is a register in the frame-take handshake between `tbx_pkt` and `tbx_demod`, which was not made for this release. Hold at BC misses by 2.9 ps inside `u_synth` (`u_fft16`), although the unit's own layout meets hold at BC by 19.2 ps with its 30 ps margin, and the cause was not looked into.
+- `make pnr-joined` meets on the square-wave tree, but the frame-take loop is unrepaired. It runs from `u_demod/bank_state` out of `tbx_demod` as the waiting frame's header, through `tbx_pkt`, which forms `frame_take` from it without a register (through the sequence compare of the frame choice), and back into the result buffer's header register in `tbx_demod`. It met by 15.8 ps on the layouts of `d06bbb9`, missed by 297.3 ps on those of release 1.2 and meets by 92.6 ps now, with no change to the handshake, because its delay rests on the hold buffers that each layout of `tbx_demod` puts on it. A path that passes through a unit from port to port is budgeted at each unit's ports, so only the joined timing sees it. The fix is a register in the frame-take handshake between `tbx_pkt` and `tbx_demod`. The joined hold miss of release 1.2 inside `u_synth` (2.9 ps at BC) is gone on this tree, and its cause was not looked into.
 - The event store is proved unbounded at 8 tones and E_max = 4 with the coincidence marks cut and the veto off, so the veto is checked only in simulation. The choice between a window frame and an event frame is proved unbounded, but the order of the frames taken is proved only to 20 cycles after reset and whole frames on the stream only to 18 cycles, both shorter than a window frame followed by its own event frame (27 cycles) and than three frames owed (22 cycles). Runs to 28 cycles did not finish within the time limit. Beyond those depths the order rests on the choice proof and on the rule that a frame is taken only into an empty frame store, which assertions check in simulation. Both capture harnesses hold the reset released after the first cycle, and `tbx_pulse` and the per-tone capture region have no proof.
 - The capture phase and clearing cover points count the phases that `tb_cover` records as `tbx_pulse` writes each tone back, not the stored state itself, and the stay points do not tell a usable record from an unusable one. There is no point for a pulse that runs past a lowered maximum length, or for one that ends below the end level exactly at the maximum length. `c_active_to_idle` is reached only by `capture_holdoff_zero` and `c_window_windows` only by `capture_output_switch`. A retuned event needs 1,024 tones, which `make coverage` does not build, so `capture_across_landing_1024` requires one instead.
 - `make mutant-proofs` misses on the release tree for one row. M105 (a read decode of the PPS page that also answers without an access) was proved on commit `65f3ee6`, but on the register file of the release, which decodes its unit selects in the setup cycle, three configs left one and then 37 partitions unproved. By reading, the page's data still reaches `prdata` only through the registered read select gated by the access, so the fault stays invisible at the ports, but no tool shows it on this tree. The other 30 proofs pass, each on a commit whose mutated file and the files it reads are those of the release (`doc/verification.rst`). `make mutant-proofs` itself was not run as one target: every row ran through `scripts/prove_mutant.py`, which the target calls, two at a time, and M84, M85 and M228 were last proved on `1c99d3c` and `cb6b067`, whose files they read differ from the release only by one added package function that they do not call.
@@ -160,15 +160,16 @@ Every figure below names the make target that measured it, on the release tree. 
 - The frame checker never compares a frame that the model marks `open` in `kinds.txt` (only one in `capture_both_monitor`, past its last listed frame). The two-chip bench does not take event frames, and `unit-frames` has none.
 - In the clip part of `capture_flagged` the clip comes with the new epoch of a headroom change, which clears capture, so a clip flag never lands inside a pulse. Only over-range flags are seen inside pulses.
 - Code repeated where one piece could serve: the PPS, tracking, capture, monitor and crest pages repeat the offset decode and counter read of each other in their own names (the crest page shares the counter bank `tbx_counters`, and the search shares the sweep's window-start arming `tbx_step_arm`). Two forms of a shared decode in the package were tried, and both lost timing on the register file's read path (the paths from `u_regs/address` in the 64-tone synthesis fell from 74.5 ps to 17.0 ps at the default seed), so each page keeps its own. `tbx_pulse` repeats the region access steps, the busy span and the bank sharing of `tbx_track`, and `tbx_event` the bank states of the result buffer in `tbx_demod`. The unit testbenches of `tbx_track`, `tbx_pulse` and `tbx_event` repeat their two-build top modules and their fault and random helpers.
+- A top-level case prints its `PASS` line even when a concurrent assertion of the design failed during the run, so only the simulator's exit status shows the failure. The suite, the gate-level runs and the mutant runs judge by that status, but a log read for its `PASS` line alone misleads.
 - A random start can leave the synchronized reset low from time zero, and a simulated flop then sees no reset edge before the first clock edge. The top-level testbench forces an edge on that net, which stands in for the level-sensitive reset of silicon. Without it every random-start run failed the reset checks at the first clock edge.
-- The 64-tone synthesis meets the clock by 71.4 ps at the default seed, on a path inside `tbx_pulse_tone`, since the register file decodes its unit and word selects in the setup cycle. Before that change the capture tree missed by 12.0 ps on the register file's read select, whose margin moved by about 90 ps with a one-register change in another unit. Trial syntheses outside the flow with two other seeds miss by 15.9 ps and 20.0 ps, on paths from `u_time/cs_first` into the register file's change control, so the 64-tone margin still depends on the seed. The 1,024-tone synthesis meets the clock by 86.7 ps, in `tbx_qmon`, and its layout estimate by 4 ps. In the layout `tbx_demod` keeps 1.85 ps of hold margin at BC and `tbx_track` 3.39 ps.
+- The 64-tone synthesis meets the clock by 52.4 ps at the default seed, on the register file's read path. The same tree with `tbx_crest` folded into the top module missed by 153.2 ps from `u_time/cs_first`, through two gates of fan-out 140 and 142, into the staging pass's step register, and with `tbx_crest` kept, before the baseline update of `tbx_pulse_tone` was split, by 4.4 ps on that update's ripple chain. On release 1.2 it met by 71.4 ps, on a path inside `tbx_pulse_tone`, since the register file decodes its unit and word selects in the setup cycle. Before that change the capture tree missed by 12.0 ps on the register file's read select, whose margin moved by about 90 ps with a one-register change in another unit. Trial syntheses outside the flow with two other seeds miss by 15.9 ps and 20.0 ps, on paths from `u_time/cs_first` into the register file's change control, so the 64-tone margin still depends on the seed. The 1,024-tone synthesis meets the clock by 91.3 ps, in `tbx_synth`, and its layout estimate by 3 ps. In the layout `tbx_demod` keeps 0.28 ps of hold margin at BC and `tbx_track` 3.30 ps.
 - The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation.
 - The model leaves some register reads near a state change unchecked (`EPOCH`, `SWEEP_STATUS` and `TRACK_STATUS` bit 0 within 4 channel samples of a change, and the counters within 100 cycles of a possible event), and it does not model the wait of a table access to the active bank during a tracking pass, so the case generator refuses such a case. These waits are covered only by the register file's unit testbench.
 - The resonator plant can be calibrated only for symmetric or mildly lopsided notches, and a notch 3 bins wide saturates the error about 0.6 bin from resonance, so the closed-loop cases use notches 6 bins wide. No case runs the loop against a badly calibrated eta.
 - After a tracking landing and before the loop takes the first window from it, `TRACK_OFFSET` still shows the old offsets although the lanes already run on the new ones. This follows the specification, but software that reads in that gap sees the applied offset late.
 - The 1,024-tone build is synthesized and timed but not laid out, so full-size closure rests on the synthesis timing report.
 - Layout runs unit by unit. `make pnr-joined` times the routed units joined under the top level with each unit's own parasitics and clock tree, but with no top-level wires and no top-level clock tree, so the skew between units is not balanced and the nets between units have no wire.
-- The joined timing has little hold margin. The joined run takes about 20 ps off some full-adder arcs inside `tbx_synth`, whose inputs it treats as switching together, where the unit's own timing does not, and the cause is not known. `tbx_synth` is therefore laid out with a 30 ps hold margin (21,482 more cells) and `tbx_adcfe` with 10 ps. The worst joined hold slack of the tracked design is 0.7 ps, inside `tbx_demod`, whose hold is repaired to 0 ps. A change in any unit can bring back a hold miss, in the unit or joined.
+- The joined timing has little hold margin. The joined run takes about 20 ps off some full-adder arcs inside `tbx_synth`, whose inputs it treats as switching together, where the unit's own timing does not, and the cause is not known. `tbx_synth` is therefore laid out with a 30 ps hold margin (21,482 more cells) and `tbx_adcfe` with 10 ps. The joined run takes 18 ps in all off an AO21 and an XOR2 cell in front of the crest meter's magnitude registers in the same way, which missed hold at BC by 4.35 ps with a margin of 0, so `tbx_crest` is laid out with 30 ps too (1,602 more cells). The worst joined hold slack of the square-wave tree is 0.29 ps, inside `tbx_demod`, whose hold is repaired to 0 ps. A change in any unit can bring back a hold miss, in the unit or joined.
 - The synthesis estimate of the 1,024-tone layout was not read on release 1.1. On release 1.0 it met the clock with 0 ps to spare, although the timing report, which is the target, had 85.6 ps.
 - The equivalence checks of the 64-tone netlists pass with the clock and reset glitch rule off. With it on they end undecided on the reset synchronizer's last flop.
 - The window flags cover every affected sample only when the reference delay is within 8 channel samples of the loop's actual delay.
