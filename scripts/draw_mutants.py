@@ -189,6 +189,7 @@ def main():
     if args.table.exists():
         rows = [line for line in args.table.read_text().splitlines()[1:] if line.strip()]
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in rows}
+    used = {int(row.split("\t")[0][1:]) for row in rows}
     if args.refused.exists():
         refused = args.refused.read_text().splitlines()
         column = {name: index for index, name in enumerate(refused[0].split("\t"))}
@@ -196,6 +197,7 @@ def main():
             if line.strip():
                 fields = line.split("\t")
                 taken.add((fields[column["file"]], fields[column["line"]]))
+                used.update(int(number) for number in re.findall(r"drawn as M(\d+)", line))
 
     pools = {"control": [], "datapath": []}
     for spec in args.units:
@@ -221,7 +223,8 @@ def main():
         print(f"only {len(picked)} lines could be drawn")
         return 1
 
-    first = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
+    # Number past every row ever drawn, refused ones too, so that no id names two faults
+    first = max(used, default=0) + 1
     new_rows = [f"M{first + index:02d}\t{row}" for index, row in enumerate(picked)]
     args.table.parent.mkdir(parents=True, exist_ok=True)
     args.table.write_text(TABLE_HEADER + "".join(row + "\n" for row in rows + new_rows))
