@@ -1812,6 +1812,14 @@ Of the 34 new rows that stand, three survived their first test and moved to a te
 
 The change moved 81 rows of the table with their lines (``scripts/follow_mutants.py bb28a66``). M45 and M80 followed the sweep's start count into ``tbx_step_arm``, and the rewritten lines of M276, M281 and M300 took the same faults on their new text. The configurations of M94 and M106 (the staging divider's wrapper takes the plan), M119 (the tracking page's wrapper takes the held excitation write and the search's status) and the miters of M84 and M85 (the lane's mode and square registers, 931 s and 1,151 s) and M156 (a free plan into the staging pass, 438 s) were brought to the new RTL and proved again by ``scripts/prove_mutant.py``, with M34, M103 and M163, which needed no change. M105's configuration now reads the arming, the search and the crest page, but M105 stays unproved as before. The other proofs were not rerun on this tree.
 
+The baseline update of ``tbx_pulse_tone`` was later split into two halves with a registered carry. ``scripts/follow_mutants.py 20e732b`` moved the file's six rows with their lines, and a draw on the changed lines gave M364 to M366, all datapath rows, because the changed lines hold no control keyword. All three are caught by ``unit-pulse``:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --since 20e732b --seed tabuaeran --count 3 pulse=unit-pulse:rtl/tbx_pulse_tone.sv
+
+The drawer numbers new rows past every id in the table and every id that ``dv/mutants/refused.tsv`` records, so a refused draw's id is never given to another fault.
+
 Continuous integration
 ----------------------
 
