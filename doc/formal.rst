@@ -10,7 +10,7 @@ Running the proofs
 
 ``make formal`` runs the proofs with SymbiYosys. When the calling make has a job server in the form of a named pipe (``make -jN`` with GNU make 4.4 or later), every proof beside the first takes a slot from it before it starts and gives the slot back when it ends. Without one, at most half as many proofs run at a time as the machine has cores. ``FORMAL_JOBS`` sets a fixed upper limit in both cases. Each proof has its work folder in ``build/formal/<unit>_<task>`` and its log in ``build/formal/<unit>_<task>.log``. The target prints a line as each proof starts and ends and closes with ``formal: N passed, M failed``. It fails when a proof fails, ends undecided or runs past its limit of 240 s, which you can change with ``FORMAL_LIMIT``. A failed proof leaves its trace in ``engine_0/trace.vcd`` of the work folder, and a failed induction step leaves ``trace_induct.vcd``.
 
-``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod``, ``tbx_pkt``, ``tbx_track`` and ``tbx_event`` with the checkers of the units that they contain, and nineteen top-level cases at 64 tones with every checker bound. Four of the cases (``track_mode_cycle``, ``track_commit_cancel``, ``track_commit_at_landing`` and ``track_return_at_request``) run the tracking loop, so the frame builder's checker sees frames of both record formats and a change of format between frames, and the protocol checkers see tracking changes land and be cancelled by a commit or a return to OFF. A failed assertion fails the run, as in ``make test``.
+``make formal-sva`` runs the concurrent assertions in the simulator. It runs the unit testbenches of ``tbx_regs``, ``tbx_demod``, ``tbx_pkt``, ``tbx_track`` and ``tbx_event`` with the checkers of the units that they contain, and twenty top-level cases at 64 tones with every checker bound. Four of the cases (``track_mode_cycle``, ``track_commit_cancel``, ``track_commit_at_landing`` and ``track_return_at_request``) run the tracking loop, so the frame builder's checker sees frames of both record formats and a change of format between frames, and the protocol checkers see tracking changes land and be cancelled by a commit or a return to OFF. A failed assertion fails the run, as in ``make test``.
 
 Three tasks are left out of ``make formal``. You run each with ``sby -f dv/formal/<unit>.sby <task>``.
 
@@ -143,7 +143,7 @@ Results
      - a write answered with ``pslverr`` issues no start, stop or cancel and writes no table entry
      - unbounded (PDR)
    * - ``rejected_keeps_state``, ``rejected_keeps_counters``
-     - after such a write every register, the tracking page included, holds its value and every counter only counts its own event, except in a cycle with a landing or a tracking request
+     - after such a write every register, the tracking page included, holds its value and every counter only counts its own event, except in a cycle with a landing, a tracking request or the start of a search's staging pass
      - unbounded (k-induction, depth 4)
    * - ``start_when_allowed``
      - a start reaches the sequencer only while it reports ``start_allowed``
@@ -556,7 +556,7 @@ Not proved
 
 - The frame builder's completion bound is proved only to 78 cycles, which cover the first frame or two after reset.
 - The PPS proof runs at a width of 2 only. You can run it at another width by adding ``-G WIDTH=<w>`` to the ``read_slang`` line of ``dv/formal/tbx_pps.sby``, and widths 0, 1 and 3 pass as well.
-- The load three cycles after the start pulse's decision, which places a pulse one period after the start pulse on the expected time, is checked only in simulation, by the assertions ``a_load_after_take`` of ``tbx_time`` and ``a_load_after_pulse`` of ``tbx_pps``.
+- The load three cycles after the start pulse's decision, which places a pulse one period after the start pulse on the expected time, is checked only in simulation, by the assertions ``a_load_after_take`` of ``tbx_time`` and ``a_load_after_pulse`` of ``tbx_pps``. The second is checked only while PPS stays enabled, because ``PPS_PERIOD`` can change between the decision and the load only while PPS is disabled, and a disabled qualifier makes no use of the expected time.
 - The lockout bound of T + 4N + 119 cycles is composed from two proofs and the sequencer's and demodulators' timing rules, and is not proved as one property. The loop proof and the pass time run at 8 tones and the rest of the change control's proof at 16. The loop's logic depends on the tone count only through the pair counter and the bank addresses.
 - The proof that no tracking landing follows a cancel takes the change control's hand-over as assumptions. These are proved in ``tbx_regs protocol``, but the two proofs are not run as one.
 - The rule that every request of the loop starts a pass or meets a cancel in that cycle (``a_request_taken``) is checked only in the top-level cases.

@@ -377,6 +377,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
    * - ``pps_load_far_back``
      - a first PPS start that loads the counter near 2^63, then a second one, taken while windows run, that loads it to 16. The pulses after each load qualify, and rejected ``PPS_LOAD_LO`` writes (low bits set, or while armed) leave T unchanged
      - S5
+   * - ``pps_period_at_load``
+     - an armed start taken by a pulse, PPS disabled by a write completing in the cycle after the decision and ``PPS_PERIOD`` rewritten by one completing in the cycle before the load. The load and the PPS start still happen, and after PPS is enabled again the next pulse qualifies while acquiring and locks the qualifier
+     -
    * - ``pps_start_parity``
      - PPS starts while windows run. The first load changes C mod 8 while a finished window is still in the loop, the second changes only the parity while a completed window's flags are open. Every window in flight is discarded and counted in ``ABORTS``, the open window carries the reconfiguration flag, and no frame mixes the two phases
      - S2
@@ -676,6 +679,9 @@ Every case runs at 64 tones with a fixed seed and checks all of the above. The c
      -
    * - ``search_stop_last``
      - STOP in the last candidate's measured window with no pass pending. The search ends in the next cycle with the best so far, stages nothing more, and the plan in force stays the last candidate's
+     -
+   * - ``search_best_rejected``
+     - a ``COMMIT`` refused in the cycle after the last candidate's report cycle, in which the search starts the best's staging pass. The best still lands, and the case runs in ``make formal-sva`` so that the rejected-write checker sees that cycle
      -
    * - ``search_base_seeds``
      - GO refused with b = 0, with b = 0xFFFFFFFF and M = 2, with both bits, while idle and while a change is pending, bad counts and a zero seed refused, and searches from b = 0xFFFFFFFF (M = 1) and b = 0xFFFFFFFE (M = 2) run to the end

@@ -459,8 +459,11 @@ module tbx_pps
 
   // Put a pulse one period after the start pulse on the expected time
   // The start pulse's decision comes LOAD_STEPS cycles before the load, as the sequencer takes it.
+  // The check is left out while PPS is disabled, because PPS_PERIOD can then be rewritten between
+  // the decision and the load, and the qualifier makes no use of the expected time until it locks.
   a_load_after_pulse :
-  assert property (@(posedge clk) disable iff (checks_off) accept ##LOAD_STEPS load |=>
+  assert property (@(posedge clk) disable iff (checks_off || !cfg.enable)
+      accept ##LOAD_STEPS load |=>
       distance == DIST_BITS'($past(rise ? count : pulse_time, LOAD_STEPS + 1)
       + TIME_BITS'(cfg.period) - $past(count) - TIME_BITS'(SAMPLES_PER_CYCLE)))
   else $error("tbx_pps: expected time after a load is not one period after the start pulse");

@@ -21,12 +21,13 @@ FORMAL_SVA_UNITS := regs demod pkt track event
 
 # Top-level cases that load the hand-off, the stream and the sequencer hardest, four that
 # switch the record format or cancel tracking changes, and four capture cases that drop event
-# frames, switch the output select, lose events beyond E_max and reset while a frame is read
+# frames, switch the output select, lose events beyond E_max and reset while a frame is read,
+# and a search whose best's staging pass starts in the cycle of a rejected write
 FORMAL_SVA_CASES := start_back_to_back start_stop long_stall_drops stall_64 reset_mid_traffic \
     apb_errors landing_swap_n_loopback swap_n_start_one_window restart_offsets \
     pps_missing_pulse pps_reacquire track_mode_cycle track_commit_cancel \
     track_commit_at_landing track_return_at_request capture_stall_drops capture_output_switch \
-    capture_emax_lost capture_reset_mid
+    capture_emax_lost capture_reset_mid search_best_rejected
 
 .PHONY: formal formal-sva
 

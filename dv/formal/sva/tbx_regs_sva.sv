@@ -17,6 +17,7 @@ module tbx_regs_sva
     input logic                           host_write,
     input logic                           region_request,
     input logic                           track_request,
+    input logic                           search_pass,
     input logic [STATE_BITS-1:0]          state,
     input logic [COUNTERS-1:0][31:0]      counter,
     input logic [COUNTERS-1:0]            event_bits
@@ -94,9 +95,12 @@ module tbx_regs_sva
   assert property (@(posedge clk) disable iff (!rst_n) rejected_write |-> !host_write)
   else $error("rejected write reached the tone table");
 
+  // Leave out the search's pass of its best, as the loop's request
+  // The best's pass starts in the cycle after the last report, with no landing and no write.
   a_rejected_keeps_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rejected_write && !time_rsp.landed && !track_request |=> state == $past(state))
+      rejected_write && !time_rsp.landed && !track_request && !search_pass
+      |=> state == $past(state))
   else $error("rejected write changed a register");
 
   a_rejected_keeps_counters :
@@ -127,6 +131,7 @@ bind tbx_regs tbx_regs_sva #(
     .host_write(host_en && host_we),
     .region_request(track_ctl.region_access || capture_ctl.region_access),
     .track_request(track_status.request),
+    .search_pass(u_change.search_pass),
     .state     ({u_main.n_next, u_change.n_pending, u_change.pending, u_change.pending_swap,
                  u_change.pending_new_n, u_change.active_bank, u_change.stage_bank, u_main.delay,
                  change_rsp.headroom_written, change_rsp.fe_written, word0, u_main.count_high,
