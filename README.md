@@ -32,7 +32,7 @@ Release 1.2 (2026-12-21) is the current release. After it, main also carries squ
 
 - the square generator in the tone lanes (`tbx_tone`, `tbx_tone_lane`), the excitation mode as a held setting, the phase plan in the staging pass (`tbx_stage`) and the change control with the PLAN bit of `COMMIT`, the crest meter `tbx_crest` with its tap in `tbx_synth`, the search sequencer `tbx_search` beside the sweep sequencer, whose window-start arming the two share (`tbx_step_arm`), and the crest page `tbx_crest_regs`, with their registers in `sw/tbx_regs.h`
 - their specification ("Square-wave excitation and crest-factor control" in `doc/datapath.rst`, "Crest registers" in `doc/interface.rst`) and their review findings in `doc/design_review.rst`
-- their bit-accurate model (square tones, dither, meter, search, with the square-mode pair rule in the tone-set generator), the square mode of the float64 chain, a unit testbench of `tbx_crest`, square tones and plans in the tone unit testbench, 24 top-level cases (two at 1,024 tones), the square-mode noise-floor and crest-factor figures (three more cases at 1,024 tones), and seeded faults on the new and changed lines
+- their bit-accurate model (square tones, dither, meter, search, with the square-mode pair rule in the tone-set generator), the square mode of the float64 chain, a unit testbench of `tbx_crest`, square tones and plans in the tone unit testbench, 25 top-level cases (two at 1,024 tones), the square-mode noise-floor and crest-factor figures (three more cases at 1,024 tones), and seeded faults on the new and changed lines
 
 The whole flow has been run on this tree: synthesis of both builds, the layout of all 15 units of the 64-tone build with `tbx_crest` as a unit of its own, joined timing, and the equivalence and gate-level runs with the three gate-level cases of release 1.2. The rest of the closure of release 1.3 (a gate-level run of a square-mode case with a search, cover points and proofs of the search and the meter, seeded faults on every changed line, and the release itself) has not been done.
 
