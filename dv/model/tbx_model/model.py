@@ -23,6 +23,9 @@ OUTPUT_LATE = 96
 MONITOR_SLACK = 4
 # Event banks of the event store
 EVENT_BANKS = 3
+# Output register and its queue, in beats
+OUTPUT_STAGE = 4
+NEVER = 1 << 60
 
 
 def demodulate(control, window, y_re, y_im, chunk=datapath.CHUNK):
@@ -172,6 +175,46 @@ def monitor_settings(changes, low, high, sequence):
             raise ValueError(f"monitor settings written in cycle {cycle}, while frame {sequence} may enter the "
                              f"monitor (cycles {low} to {high})")
     return settings
+
+
+class OutputStream:
+    """Beats on AXI4-Stream in stream order under one timing of the output path. A beat leaves the FIFO for the
+    output register and its queue once it has been written and the beat four places ahead of it has been
+    accepted, so beats of up to two earlier frames can still wait when the next frame starts. The early timing
+    moves the beat in that cycle. The specification leaves the cycles of the move open, so the late timing
+    allows 96 of them, but never starts the next frame after the cycle that follows the last beat's acceptance."""
+
+    def __init__(self, ready_cycles, late):
+        self.ready_cycles = ready_cycles
+        self.late = late
+        self.position = -1
+        self.accepted = np.full(OUTPUT_STAGE, -1, dtype=np.int64)
+
+    def send(self, start, beats, span):
+        """Returns the cycle in which the last beat of a frame started in cycle start is accepted, and the first
+        cycle in which the next frame can start. The late timing writes the beats evenly over span cycles after
+        a delay of 96, and the early one writes one beat a cycle."""
+        index = np.arange(beats, dtype=np.int64)
+        if self.late:
+            written = start + OUTPUT_LATE + -(-(index + 1) * span // beats)
+        else:
+            written = start + 1 + index
+
+        # Accept each beat in the first ready cycle after the one before it
+        found = np.searchsorted(self.ready_cycles, written)
+        positions = index + np.maximum(np.maximum.accumulate(found - index), self.position + 1)
+        self.position = int(positions[-1])
+        last = len(self.ready_cycles) - 1
+        accepted = np.where(positions <= last, self.ready_cycles[np.minimum(positions, last)], NEVER)
+        history = np.concatenate([self.accepted, accepted])
+        self.accepted = history[-OUTPUT_STAGE:]
+
+        # Move the last beat into the output stage
+        done = int(accepted[-1])
+        moved = max(int(written[-1]), int(history[-1 - OUTPUT_STAGE]))
+        if self.late:
+            return done, min(done + 1, moved + 1 + OUTPUT_LATE)
+        return done, moved + 1
 
 
 class BlockModel:
@@ -479,8 +522,9 @@ class BlockModel:
         """Bracket the output path between an early and a late timing. A frame is sent or dropped for
         certain only when both agree. The early timing starts a frame as soon as it can be read and drops it
         when the next window finishes, the late one starts it 96 cycles later, writes one tone a cycle, and
-        drops it only 96 cycles after the next frame can be read. Event frames follow the window frame of their
-        window and are dropped by the bank rule under each timing."""
+        drops it only 96 cycles after the next frame can be read. Under both, a frame waits only until the
+        last beat of the frame before it has left the FIFO (see OutputStream). Event frames follow the window
+        frame of their window and are dropped by the bank rule under each timing."""
         ready = self.ready if self.ready is not None else np.ones(self.cycles, dtype=bool)
         ready_cycles = np.nonzero(ready)[0]
         early = self._output(ready_cycles, late=False)
@@ -509,6 +553,7 @@ class BlockModel:
         and window: the cycle of the last beat for a sent frame, of the dropping drain for a dropped event frame."""
         results = {}
         free_at = 0
+        stream = OutputStream(ready_cycles, late)
         entries = self.completed
         delay = OUTPUT_LATE if late else 0
         banks = [number for number, entry in enumerate(entries) if sends_events(entry)]
@@ -533,9 +578,7 @@ class BlockModel:
                 if dropped:
                     results[("window", number)] = ("dropped", start, start, None)
                 else:
-                    beats = frame_beats(self.tones, entry["window"].track)
-                    done = self._last_beat(ready_cycles, start, beats, self.tones + OUTPUT_LATE if late else beats)
-                    free_at = done + 1
+                    done, free_at = stream.send(start, frame_beats(self.tones, entry["window"].track), self.tones)
                     results[("window", number)] = ("sent", done if done < self.cycles else -1, start, None)
             if not sends_events(entry):
                 continue
@@ -559,18 +602,10 @@ class BlockModel:
             if dropped_at is not None:
                 results[("events", number)] = ("dropped", dropped_at, start, None)
                 continue
-            done = self._last_beat(ready_cycles, start, beats, beats + OUTPUT_LATE if late else beats)
-            free_at = done + 1
+            done, free_at = stream.send(start, beats, beats)
             bank_free[number] = start + beats + (OUTPUT_LATE if late else 0)
             results[("events", number)] = ("sent", done if done < self.cycles else -1, start, bank_free[number])
         return results
-
-    @staticmethod
-    def _last_beat(ready_cycles, start, beats, least):
-        position = np.searchsorted(ready_cycles, start)
-        last = position + beats - 1
-        last_ready = int(ready_cycles[last]) if last < len(ready_cycles) else 1 << 60
-        return max(last_ready, start + least)
 
     # Run the monitor over the frames that reach it
     def _monitor(self):
