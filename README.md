@@ -157,6 +157,7 @@ Every figure below names the make target that measured it, on the release tree. 
 - At 1,024 tones the parameter RAM of `tbx_pulse` (34 bits a word) maps to the 2048x39 macro and fills an eighth of it, and the six event sub-banks fill half of a 256x128 macro each, because the RAM wrapper has no closer shape.
 - The pulse-detection figure is taken on measurements fed to `tbx_pulse`, not through the converters and the banks. The top-level capture cases run pulses through the resonator plant but are too short for the figure.
 - The case generator brackets the output timing of event frames as it does that of window frames, so an event frame whose drop depends on output timing that the specification leaves open is only checked when it arrives.
+- The model's bracket of the output path is looser than the specification in three places. The early timing drops a window frame that has not started when the next window finishes, and the late one 97 cycles after the next frame's drain cycle t_r, where the block drops it exactly at t_r, so a frame that the block starts between those cycles can be called sent or dropped wrongly. A frame left open still holds the output path in the early timing, so later frames of that timing can start after the block's. The late timing also rests on the queue passing one beat per ready cycle and on the next frame starting by the cycle after the last beat's acceptance. In `capture_stall_empty_both`, and after the third stall of `capture_stall_empty_events`, a stall that begins inside the late timing's 96-cycle allowance leaves one frame open, so the `DROPS` and `CAPTURE_DROPS` reads after it are not checked against the model.
 - The frame checker never compares a frame that the model marks `open` in `kinds.txt` (only one in `capture_both_monitor`, past its last listed frame). The two-chip bench does not take event frames, and `unit-frames` has none.
 - In the clip part of `capture_flagged` the clip comes with the new epoch of a headroom change, which clears capture, so a clip flag never lands inside a pulse. Only over-range flags are seen inside pulses.
 - Code repeated where one piece could serve: the PPS, tracking, capture, monitor and crest pages repeat the offset decode and counter read of each other in their own names (the crest page shares the counter bank `tbx_counters`, and the search shares the sweep's window-start arming `tbx_step_arm`). Two forms of a shared decode in the package were tried, and both lost timing on the register file's read path (the paths from `u_regs/address` in the 64-tone synthesis fell from 74.5 ps to 17.0 ps at the default seed), so each page keeps its own. `tbx_pulse` repeats the region access steps, the busy span and the bank sharing of `tbx_track`, and `tbx_event` the bank states of the result buffer in `tbx_demod`. The unit testbenches of `tbx_track`, `tbx_pulse` and `tbx_event` repeat their two-build top modules and their fault and random helpers.
@@ -166,6 +167,7 @@ Every figure below names the make target that measured it, on the release tree. 
 - The tracking-change protocol is proved unit by unit: the change control at 16 tones, the sequencer, and the loop at 8 tones with its estimator cut. The lockout bound of T + 4N + 119 cycles is composed from two of these proofs and the timing rules of the sequencer and the demodulators, and is not one proof. That each completed tracking pass lands only once, and that every request of the loop starts a pass or meets a cancel, are checked only in simulation.
 - The model leaves some register reads near a state change unchecked (`EPOCH`, `SWEEP_STATUS` and `TRACK_STATUS` bit 0 within 4 channel samples of a change, and the counters within 100 cycles of a possible event), and it does not model the wait of a table access to the active bank during a tracking pass, so the case generator refuses such a case. These waits are covered only by the register file's unit testbench.
 - The resonator plant can be calibrated only for symmetric or mildly lopsided notches, and a notch 3 bins wide saturates the error about 0.6 bin from resonance, so the closed-loop cases use notches 6 bins wide. No case runs the loop against a badly calibrated eta.
+- After a counter load the block takes the expected PPS time E from the `PPS_PERIOD` of the cycle after the start pulse's decision, and the model and the proof's reference from the period in the load cycle. The two differ only when `PPS_PERIOD` is rewritten in those three cycles, which is legal only while PPS is disabled and E is unused, so no port shows it, and the datapath chapter does not say which period the load takes.
 - After a tracking landing and before the loop takes the first window from it, `TRACK_OFFSET` still shows the old offsets although the lanes already run on the new ones. This follows the specification, but software that reads in that gap sees the applied offset late.
 - The 1,024-tone build is synthesized and timed but not laid out, so full-size closure rests on the synthesis timing report.
 - Layout runs unit by unit. `make pnr-joined` times the routed units joined under the top level with each unit's own parasitics and clock tree, but with no top-level wires and no top-level clock tree, so the skew between units is not balanced and the nets between units have no wire.
