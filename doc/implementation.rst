@@ -1415,7 +1415,7 @@ Equivalence, measured by ``make equivalence-synth`` on ``5ffae90`` and ``make eq
 
 Gate-level runs, measured by ``make gate-sim`` on ``5ffae90`` and ``make gate-sim-routed`` on ``497d112`` with ``FLOW_THREADS=2``: every case passes on both netlists. ``loopback_basic`` matched 11 frames, ``track_mode_cycle`` 17 frames (12 in record format 1) and ``capture_events_single`` 19 event frames with 6 events, with 0 DAC words that differ from the model and 0 cycles with an unknown control output in each run. No square-mode case runs at gate level.
 
-The flow ran on a machine of 8 cores shared with simulations of other work. The equivalence checks and the gate-level runs ran beside each other and beside the layout of ``tbx_crest``.
+Later commits change no RTL that synthesis reads. The one RTL change after ``497d112`` is in the simulation checker of ``tbx_pps``, inside its ``ifndef SYNTHESIS`` block. The flow ran on a machine of 8 cores shared with simulations of other work. The equivalence checks and the gate-level runs ran beside each other and beside the layout of ``tbx_crest``.
 
 Caveats
 -------
