@@ -113,7 +113,7 @@ Python 3 with NumPy runs the reference model (`dv/model/`); SciPy is needed only
 
 ## Measured results
 
-Every figure below names the make target that measured it, on the release tree. The simulation, coverage, proof and mutant figures come from a run of `.ci/run` on commit `2577bf8`, whose RTL and tests are those of the release. The implementation figures (synthesis, layout, joined timing, equivalence, gate-level runs) come from one run of the whole flow on the square-wave tree, commits `5ffae90` and `497d112` (`doc/implementation.rst`, Square-wave design, whole flow, which also keeps the release 1.2 figures), and the mutant proofs from `scripts/prove_mutant.py`, the script of `make mutant-proofs`, run row by row on the commits that `doc/verification.rst` names. The two square-wave figures, and the second figures of the coverage, proof and mutant rows, come from a run of `.ci/run` from a clean clone with an empty HOME on commit `ce7d36b`, which carries square-wave excitation and crest-factor control.
+Every figure below names the make target that measured it, on the release tree. The simulation, coverage, proof and mutant figures come from a run of `.ci/run` on commit `2577bf8`, whose RTL and tests are those of the release. The implementation figures (synthesis, layout, joined timing, equivalence, gate-level runs) come from one run of the whole flow on the square-wave tree, commits `5ffae90` and `497d112` (`doc/implementation.rst`, Square-wave design, whole flow, which also keeps the release 1.2 figures), and the mutant proofs from `scripts/prove_mutant.py`, the script of `make mutant-proofs`, run row by row on the commits that `doc/verification.rst` names. The figures of both noise floors, the crest-factor figure, and the second figures of the coverage, proof and mutant rows, come from a run of `.ci/run` from a clean clone with an empty HOME on commit `00976a7`, which carries square-wave excitation and crest-factor control.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -128,9 +128,9 @@ Every figure below names the make target that measured it, on the release tree. 
 | Tracking at rest between bins (closed loop through the resonator plant) | no tracking landing for a tone whose resonance rests between bins, over at least 50 windows after settling | no tracking landing in 57 windows, every frame bit-exact | `make case-track_rest_between_bins` |
 | Tracking a slow ramp (closed loop) | the tones follow their resonances | worst distance between tone and resonance after settling 1.195 bins (tone 44) and 1.147 bins (tone 9), every frame bit-exact | `make case-track_ramp_follow` |
 | Prototype flatness and rejection | 0.1 dB over +/-84 MHz, 60 dB beyond +/-141 MHz | 0.0424 dB through the analysis bank RTL; 79.9 dB rejection from the coefficients | `make unit-anly`, `scripts/gen_prototype.py` |
-| RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.9% of branches, 68 of 68 cover points (12 on ports and frames, 24 on the tracking loop, 11 on capture frames and registers and 21 on capture states, coincidence, E_max, bank drops, output selects and pulse records), every unit testbench and 64-tone case built with random start values (141 runs); on `ce7d36b` 99.6% of lines, 99.0% of branches, 68 of 68 cover points (164 runs, no cover point yet on the square-wave features) | `make coverage` |
-| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit, and within half of it on this machine | 22 of 22 pass, four at a time in the CI run, in 50 s in all; the longest, the reach covers of the two frame kinds, in 33 s, and the event store proof in 24 s; on `ce7d36b` 22 of 22 in 66 s, the longest the register file's wait bounds in 61 s (no proof yet of the search or the meter) | `make formal` |
-| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 250 faults: 217 caught, 31 listed as proved equivalent, 2 waived (M10, M22), 0 survived; of the 31, M105 is not proved on the release register file (see Known issues); on `ce7d36b` 284 faults (34 new on the square-wave lines): 248 caught, 34 listed as proved equivalent, 2 waived, 0 survived | `make mutants`, `make mutant-proofs` |
+| RTL coverage | 90% of lines and branches, every cover point | 99.6% of lines, 98.9% of branches, 68 of 68 cover points (12 on ports and frames, 24 on the tracking loop, 11 on capture frames and registers and 21 on capture states, coincidence, E_max, bank drops, output selects and pulse records), every unit testbench and 64-tone case built with random start values (141 runs); on `00976a7` 99.7% of lines, 99.0% of branches, 68 of 68 cover points (169 runs, no cover point yet on the square-wave features) | `make coverage` |
+| Proofs | every proof of `doc/formal.rst` passes within its 240 s limit, and within half of it on this machine | 22 of 22 pass, four at a time in the CI run, in 50 s in all; the longest, the reach covers of the two frame kinds, in 33 s, and the event store proof in 24 s; on `00976a7` 22 of 22 in 58 s, the longest the register file's wait bounds in 56 s (no proof yet of the search or the meter) | `make formal` |
+| Mutants | every one-line fault caught, proved equivalent, or one of at most two waivers | 250 faults: 217 caught, 31 listed as proved equivalent, 2 waived (M10, M22), 0 survived; of the 31, M105 is not proved on the release register file (see Known issues); on `00976a7` 287 faults (34 on the square-wave lines and 3 on the split baseline update of `tbx_pulse_tone`): 251 caught, 34 listed as proved equivalent, 2 waived, 0 survived | `make mutants`, `make mutant-proofs` |
 | Synthesis at the slow corner, both builds | 450 MHz with no negative slack in the timing report | met: 64 tones +52.4 ps (503,103 cells), 1,024 tones +91.3 ps (1,823,217 cells) | `make synth-small`, `make synth-product` |
 | Layout of the 15 units of `tbx_top` at 64 tones, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | met by all 15 units, `tbx_crest` among them: every net routed, no DRC violation; worst setup slack 21.3 ps (`tbx_anly`, WC), worst hold slack 0.28 ps (`tbx_demod`, BC); `tbx_adcfe` is laid out with a 10 ps hold margin and `tbx_synth` and `tbx_crest` with 30 ps | `make pnr`, `make pnr-tbx_crest`, `make pnr-summary` |
 | Joined timing of the routed units | no negative setup or hold slack | met: worst setup 92.6 ps (WC, `u_demod/bank_state` through `u_pkt` back into the result buffer's header), worst hold 0.29 ps (BC, inside `u_demod`); see Known issues | `make pnr-joined` |
@@ -182,7 +182,7 @@ Every figure below names the make target that measured it, on the release tree. 
 - The random-start runs of `make test` take 13 of the top-level cases on two seeds each, to keep CI within its time.
 - The table wait bound is proved at 16 tones only. At 64 and 1,024 tones it rests on the simulation checker.
 - Every proof took at most 33 s of its 240 s limit in the CI run of the release tree, four at a time. The result hand-off, the frame builder's streams (both record formats) and order, and the PPS qualifier are now proved unbounded by k-induction with helper properties, where they were bounded checks that took up to 225 s. The frame builder's frame bound stays bounded (78 cycles), and the sequencer's landing task, which is not in the suite, still ends undecided.
-- With square-wave excitation and crest-factor control (commit `ce7d36b`), CI passed from a clean clone with an empty HOME in 766 s (lint 43 s, test 674 s with 209 targets, elab 7 s, coverage 766 s with 164 runs, formal 66 s and mutants 727 s with 284 faults side by side, 5,402 s of CPU). Nothing was cut for it.
+- With square-wave excitation and crest-factor control (commit `00976a7`), CI passed from a clean clone with an empty HOME in 742 s (lint 43 s, test 649 s with 214 targets, elab 7 s, coverage 742 s with 169 runs, formal 58 s and mutants 712 s with 287 faults side by side, 5,705 s of CPU). Nothing was cut for it.
 - On the release 1.2 tree CI passed from a clean clone with an empty HOME in 887 s on this 8-core machine (lint 56 s, test 729 s with 182 targets, elab 7 s, coverage 887 s with 141 runs, formal 50 s with 22 proofs and mutants 857 s with 250 faults side by side, 6,277 s of CPU), against 1,183 s on the capture tree before this release, while a synthesis of the 64-tone build ran beside it for about three minutes. Nothing was cut for it. The proofs, which missed their limits on a busy machine before, now take at most 33 s, so the run depends far less on having the machine to itself. Every PDR proof runs without PDR's anytime schedule. The mutants start late in the schedule, once the suites release their slots.
 - The mutant proofs take about 3.3 hours of proof time in all, the five longest (M52, M84, M85, M227 and M228) 16 to 30 minutes each, so `make mutant-proofs` is not part of CI and needs two proofs at a time on a shared machine (`PROOF_JOBS=2`; the default is 3).
 - Of the RTL files changed since release 1.0, `tbx_desc_fifo` has one row on a changed line where the test plan asks for three, because its change adds a single line that an operator reaches. Every row of the second operator list is on a datapath line by the drawer's keyword rule, so `tbx_pkg`, `tbx_top` and `tbx_table` have no control row on a changed line, and `tbx_counters` has no datapath row.
